@@ -1,0 +1,23 @@
+// Configuration and invalidate commands from REG to the units
+interface abt_ctrl_if
+  import abt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+  cfg_t cfg;
+
+  // Texel and descriptor invalidates: FE stops issue, REG clears once the block is quiet
+  logic texel_inval_pending;
+  logic desc_inval_pending;
+  logic texel_inval_go;
+  logic desc_inval_go;
+
+  // TLB invalidate: the TLB drains its own walks and answers with done
+  logic tlb_inval_req;
+
+  modport regs(output cfg, output texel_inval_pending, output desc_inval_pending,
+               output texel_inval_go, output desc_inval_go, output tlb_inval_req);
+  modport unit(input cfg, input texel_inval_pending, input desc_inval_pending,
+               input texel_inval_go, input desc_inval_go, input tlb_inval_req);
+endinterface

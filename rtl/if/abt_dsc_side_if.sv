@@ -1,0 +1,24 @@
+// Descriptor cache side band: border colours to the filter and unpinning from it
+interface abt_dsc_side_if
+  import abt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+  // Border colour copy, written when a sampler entry fills
+  logic                   border_valid;
+  logic [DSC_ENTRY_W-1:0] border_entry;
+  logic [63:0]            border_color;
+
+  // Entry release once a quad's result leaves the filter
+  logic                   unpin_valid;
+  logic [DSC_ENTRY_W-1:0] unpin_desc_entry;
+  logic [DSC_ENTRY_W-1:0] unpin_samp_entry;
+
+  modport dsc(output border_valid, output border_entry, output border_color,
+              input unpin_valid, input unpin_desc_entry, input unpin_samp_entry);
+  modport filter(input border_valid, input border_entry, input border_color,
+                 output unpin_valid, output unpin_desc_entry, output unpin_samp_entry);
+  modport monitor(input border_valid, input border_entry, input border_color,
+                  input unpin_valid, input unpin_desc_entry, input unpin_samp_entry);
+endinterface

@@ -1,0 +1,26 @@
+// Footprint FIFO read side: read ahead, retire in order, rewind to the oldest unretired entry
+interface abt_fpfifo_if
+  import abt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+  // Entry at the read pointer, with its payload check result
+  logic      rd_valid;
+  fp_entry_t rd_entry;
+  logic      rd_payload_bad;
+  logic      rd_advance;
+
+  // Oldest read entry leaves the FIFO and frees its place
+  logic      retire;
+
+  // Read pointer goes back to the oldest unretired entry
+  logic      rewind;
+
+  modport fifo(output rd_valid, output rd_entry, output rd_payload_bad,
+               input rd_advance, input retire, input rewind);
+  modport data(input rd_valid, input rd_entry, input rd_payload_bad,
+               output rd_advance, output retire, output rewind);
+  modport monitor(input rd_valid, input rd_entry, input rd_payload_bad,
+                  input rd_advance, input retire, input rewind);
+endinterface
