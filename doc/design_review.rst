@@ -1,0 +1,190 @@
+=============
+Design review
+=============
+
+Before any design work the plan was worked through case by case by engineers
+who had no part in it, looking for faults they could show with a concrete
+case. Each fault below was fixed in the plan before the RTL was written. The
+last column names the test that covers the row. None of these tests exists
+yet, so each is marked "not yet written" until it lands.
+
+.. list-table:: Faults found in the plan
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Cube LOD was taken before the face was chosen. Quad directions
+       (4, 0, 0), (4, 0, -0.05), (4, 0.05, 0), (4, 0.05, -0.05) on 256x256
+       faces gave a lambda of about 2.68 instead of 0.68, and lambda changed
+       when the direction was scaled. Gradients and the anisotropy axis were
+       wrong the same way.
+     - high
+     - A cube front stage ahead of LOD selects each lane's face and forms face
+       coordinates and face-space derivatives from the quad differences or
+       the direction gradients.
+     - cube LOD test with unnormalized and scaled directions, SAMPLE and
+       SAMPLE_GRAD (not yet written)
+   * - DR-2
+     - The border colour did not travel past the footprint FIFO, so a
+       CLAMP_TO_BORDER quad with a blue border followed by one with a black
+       border could not be told apart at the filter.
+     - high
+     - Every FIFO entry carries its sampler entry, the filter keeps its own
+       64-entry copy of the border colours, and sampler entries stay pinned
+       until the quad's result leaves the filter.
+     - border test with back-to-back samplers of different border colours
+       (not yet written)
+   * - DR-3
+     - With 32-bit banks, RGBA8 windows starting on an odd column split.
+       Rotated 1:1 quads split about 21% of the time (0.83 quads per clock)
+       and 1.5:1 minified quads about 25%.
+     - medium
+     - Banks are two 64-bit words wide, each with its own SECDED, and a 32-bit
+       texel's bank is {y[1:0], x[2]}. Every 4x4 window reads in one cycle.
+     - bilinear throughput run with rotated and minified quads (not yet
+       written)
+   * - DR-4
+     - The set hash used only tile, level and layer. Sixteen 8x4 icons, or
+       equal-sized camera frames, sampled at equal coordinates all fell into
+       one set and thrashed at about 0.23 quads per clock.
+     - medium
+     - The set is a hash of the line's full virtual address.
+     - bilinear throughput run over 16 small textures at equal coordinates
+       (not yet written)
+   * - DR-5
+     - With 8-way sets and a busy fill channel, about 113 locked lines over 32
+       sets left some set fully locked about every 86 cycles, holding the R
+       channel at 76% to 81%.
+     - high
+     - Each tag bank has 4 sets of 16 ways.
+     - AXI utilisation run on the minified trilinear workload (not yet
+       written)
+   * - DR-6
+     - A power-of-two probe count missed the Vulkan equations. At an
+       anisotropy of 3, rounding up gave 153.0 instead of 127.5 (25 codes
+       off), and rounding down moved lambda by 0.585.
+     - high
+     - N = ceil(eta) from 1 to 16 within max_aniso, probes at
+       i/(N+1) - 1/2 with weight 1/N, from tables with 16 fraction bits.
+     - accuracy test against the float64 path for every N from 1 to 16 (not
+       yet written)
+   * - DR-7
+     - Reserving one of the 128 miss entries for refetches left only 127
+       fills in flight.
+     - medium
+     - 128 fill entries plus a refetch entry with ARID 0x80.
+     - test that holds 128 fills outstanding, and reset with 128 fills
+       outstanding (not yet written)
+   * - DR-8
+     - A double-bit error on a line filled for the same warp took
+       50 + 265 + 290 + 7 = 612 cycles from acceptance, over the 600-cycle
+       target.
+     - high
+     - The refetch goes out on the cycle after detection with the recorded
+       physical address, and the hit path stays near 45 cycles, for a
+       worst case of 587 cycles that the test measures.
+     - ECC injection run with latency per affected warp, including the
+       fill-then-error case (not yet written)
+   * - DR-9
+     - The refetch had to translate again. With a busy TLB and 8 walks
+       outstanding it waited one or two walk times, for 546 to 802 cycles.
+     - medium
+     - The physical address of every slot is recorded at AR issue (256
+       entries with parity), and the refetch skips translation.
+     - ECC injection run while the TLB thrashes with walks outstanding (not
+       yet written)
+   * - DR-10
+     - A double-bit error in a FIFO entry lost its line slots. Their
+       reference counts never drained, a set eventually locked and every warp
+       hung, and the warp never drained, so replay never started.
+     - high
+     - Line slots and the quad tag are kept in a separately protected side
+       array. A payload error releases the lines and returns DATA_ERROR.
+     - FIFO payload injection, checking DATA_ERROR and then normal traffic to
+       the same set (not yet written)
+   * - DR-11
+     - A parity flip of a READY line's state left it neither READY nor ERROR,
+       so the data store waited at the head forever. A PENDING state flipped
+       to READY let it read the previous line's data with good ECC.
+     - high
+     - The data store checks the state parity of the head entry's lines and
+       treats a bad state as a double-bit data error, refetching into the
+       same slot.
+     - state parity injection on a line at the FIFO head and on a line whose
+       fill is in flight (not yet written)
+   * - DR-12
+     - A parked warp's unissued beats could be issued twice or read before
+       they arrived. Replay issued beats 2 to 7 again while beats 4 to 7 were
+       still waiting for normal issue, and a cancel freed the slot before
+       beats 6 and 7 arrived.
+     - high
+     - Each warp has a next-beat pointer and a hold bit. Only accepted beats
+       of warps not on hold are issued, REPLAY clears the hold, and CANCEL
+       turns every remaining beat, including later arrivals, into a null
+       XLATE_FAULT quad.
+     - park, replay and cancel tests with beats still unissued, an invalidate
+       pending and a shader that pauses between beats (not yet written)
+
+The review also checked credit flow, result order, hits on pending lines, the
+same-set bypass, reference counting against fills and reads, deadlock in
+normal traffic, and the arithmetic of the fill bandwidth, storage sizes and
+tile sizes, and found no fault there.
+
+Second reading
+==============
+
+A second reading of the fixed plan found six more cases. Each is now settled by
+a rule in the interface specification.
+
+.. list-table:: Cases from the second reading
+   :header-rows: 1
+   :widths: 6 40 54
+
+   * - Id
+     - Failing case
+     - Rule now in the specification
+   * - DR-13
+     - Two warp slots with the same shader warp id could be reordered when the
+       older one parks after a fault, so the shader would see the younger
+       warp's results first.
+     - No beat of a warp slot is issued while an older slot that has not
+       returned its beat 7 holds the same warp id.
+   * - DR-14
+     - On a bad line state the refetch used the slot's recorded physical
+       address, which could still belong to the line that held the slot
+       before, so another line's data was fetched.
+     - A slot's recorded address is invalid from allocation until its fill's
+       AR issues. The data store waits until no fill owns the slot, and when
+       the address is invalid it refetches through the normal miss path with
+       a translation.
+   * - DR-15
+     - Reference counts and the slot and address fields of miss entries had no
+       protection, so one flipped bit could evict a line in use or write a
+       fill into the wrong slot.
+     - Both carry SECDED. An uncorrectable count locks the line until a texel
+       cache invalidate. An uncorrectable miss entry drops its fill, and the
+       line's quads return DATA_ERROR. Both count META_ERROR.
+   * - DR-16
+     - A payload error in a FIFO entry that was not the last of its quad lost
+       the quad's end, so the quad returned no result or two.
+     - The side array carries the end-of-pass and end-of-quad marks. The error
+       is held until the end-of-quad entry, and exactly one DATA_ERROR result
+       is sent.
+   * - DR-17
+     - LOD, level and probe count were taken per quad, so lanes of a cube quad
+       on different faces, or of a quad with per-lane gradients, filtered at
+       the wrong level.
+     - Level, fraction, N and the major axis are per lane. A quad runs the
+       largest N of its lanes, and each lane takes part only in its own
+       probes and levels.
+   * - DR-18
+     - The 600-cycle budget assumed an isolated warp. With all 32 slots full,
+       the affected warp also waits for the warps ahead of it.
+     - The limit is checked from acceptance of beat 0 to the last result for
+       isolated warps. With all slots full, the time from detection to the
+       warp's last result is reported and not checked.

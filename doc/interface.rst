@@ -1,0 +1,1852 @@
+=================================
+Abbeyleix-TMU interface and model
+=================================
+
+Abbeyleix-TMU (``abt_tmu``) samples textures for one shader cluster. A shader
+sends a warp as eight quad beats, each with FP32 coordinates for four lanes, and
+gets back one result beat per request beat with four lanes of FP16 RGBA and a
+status. Texels are read from memory over an AXI4 read master through a 32 KiB
+texel cache, virtual texture addresses are translated through a micro-TLB that
+asks the GPU MMU, and software controls the block and reads its faults over APB.
+
+This document defines what is seen at the ports and registers, and every
+arithmetic step from request to result, exactly enough to write a bit-exact
+reference model and its tests from it alone. The units behind the ports are
+described in the microarchitecture document.
+
+Clock and reset
+===============
+
+The block has one clock ``clk`` (320 MHz, 3.125 ns) and one synchronous
+active-low reset ``rst_n``, which the integrator synchronizes to ``clk``. The
+APB port runs on ``clk`` too, so there is a single clock domain and a single
+reset domain. Every input is sampled at the rising edge of ``clk`` and every
+output changes only after it.
+
+Reset clears all control state and drops every warp, fill, walk and fault record
+in flight. RAM contents are not reset, but every valid bit is, and no RAM word is
+read before it has been written after reset. The AXI slave and the MMU must be
+reset together with the block, so no response to a request issued before the
+reset can arrive after it.
+
+While ``rst_n`` is sampled low, no port accepts a transfer and every output is
+held at the value in the table below. Inputs are ignored, including
+``res_credit`` pulses and APB accesses.
+
+.. list-table:: Outputs while in reset
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Output
+     - Value
+     - Note
+   * - ``req_credit``
+     - 0
+     - no request credit is returned
+   * - ``res_valid``
+     - 0
+     - every other ``res_*`` output is 0
+   * - ``m_axi_arvalid``, ``m_axi_rready``
+     - 0
+     - other AR outputs are 0
+   * - ``mmu_req_valid``, ``mmu_rsp_ready``
+     - 0
+     -
+   * - ``pready``, ``pslverr``, ``prdata``
+     - 0
+     - an APB access stalls until reset ends
+   * - ``irq``
+     - 0
+     -
+
+The first cycle after reset is the cycle that starts at the first rising edge
+at which ``rst_n`` is sampled high. From that cycle on, ``m_axi_rready``,
+``mmu_rsp_ready`` and ``pready`` are high, so an APB access, an R beat, an MMU
+response or a ``res_credit`` pulse in that cycle is accepted. The 32 request
+credits are returned as 32 ``req_credit`` pulses on consecutive cycles, the
+first of them no later than the fourth cycle after reset. Result credits start
+at zero and are whatever the shader returns after reset.
+
+Shader request port
+===================
+
+The shader sends one quad per beat. A beat is transferred in every cycle in
+which ``req_valid`` is high. There is no ready signal. The shader may send only
+with a credit, as described under credits below, and the TMU accepts every beat
+that is sent.
+
+.. list-table:: Request port (shader to TMU)
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Port
+     - Width
+     - Content
+   * - ``req_valid``
+     - 1
+     - beat present in this cycle
+   * - ``req_warp_id``
+     - 6
+     - shader warp id, opaque to the TMU and returned with each result
+   * - ``req_beat``
+     - 3
+     - beat number 0 to 7 within the warp
+   * - ``req_op``
+     - 4
+     - operation, see the op code table
+   * - ``req_desc_index``
+     - 16
+     - texture descriptor index
+   * - ``req_samp_index``
+     - 12
+     - sampler index
+   * - ``req_lane_mask``
+     - 4
+     - active lanes, bit l for lane l
+   * - ``req_coord_s``
+     - 128
+     - FP32 s per lane, lane l at ``[32*l +: 32]``
+   * - ``req_coord_t``
+     - 128
+     - FP32 t per lane, same packing
+   * - ``req_coord_r``
+     - 128
+     - FP32 r per lane (array layer for a 2D array view, z of the direction
+       for a cube view, ignored for a 2D view)
+   * - ``req_lod``
+     - 128
+     - FP32 per lane, the explicit LOD for SAMPLE_LOD or the bias for
+       SAMPLE_BIAS, ignored by the other ops
+   * - ``req_grad``
+     - 768
+     - FP32 gradients for SAMPLE_GRAD, lane l at ``[192*l +: 192]`` and within
+       it component c at ``[32*c +: 32]`` in the order dsdx, dtdx, drdx, dsdy,
+       dtdy, drdy, ignored by the other ops
+   * - ``req_credit``
+     - 1 (out)
+     - one request credit is returned in each cycle it is high
+
+The lanes of a quad form a 2x2 pixel block. Lane 0 is at (0, 0), lane 1 at
+(1, 0), lane 2 at (0, 1) and lane 3 at (1, 1), where the first coordinate is
+x.
+
+A warp is exactly eight beats, sent with ``req_beat`` 0 to 7 in order. The
+beats of one warp are not interleaved with the beats of another warp, but the
+shader may leave idle cycles between them. Every beat of a warp carries the
+same ``req_warp_id``. All other fields are taken per beat, so the beats of one
+warp may use different ops, descriptors and samplers. A beat whose lane mask is
+zero must still be sent. A sequence that breaks these rules is a protocol
+violation with undefined results, and the testbench checks it with assertions.
+
+.. list-table:: Op codes (``req_op``)
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Code
+     - Name
+     - Level of detail
+   * - 0
+     - SAMPLE
+     - from the quad's coordinate differences
+   * - 1
+     - SAMPLE_BIAS
+     - from the quad's coordinate differences, plus the per-lane bias in
+       ``req_lod``
+   * - 2
+     - SAMPLE_LOD
+     - the per-lane explicit LOD in ``req_lod``, no anisotropy
+   * - 3
+     - SAMPLE_GRAD
+     - from the per-lane gradients in ``req_grad``
+   * - 4 to 7
+     - reserved
+     - held for gather4 (GATHER4, GATHER4_LOD, GATHER4_GRAD and one spare)
+   * - 8 to 11
+     - reserved
+     - held for depth compare (the four ops above with a reference value)
+   * - 12 to 15
+     - reserved
+     - held for min/max reduction and image load
+
+A reserved op code on a beat with a nonzero lane mask is an error. The beat
+returns DESC_ERROR with a FAULT_DESC_INVALID record, and its descriptor and
+sampler are not looked up.
+
+Result port
+===========
+
+The TMU sends one result beat for every accepted request beat. A result beat is
+transferred in every cycle in which ``res_valid`` is high, and the TMU sends one
+only while it holds a result credit.
+
+.. list-table:: Result port (TMU to shader)
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Port
+     - Width
+     - Content
+   * - ``res_valid``
+     - 1
+     - result beat present in this cycle
+   * - ``res_warp_id``
+     - 6
+     - ``req_warp_id`` of the request beat
+   * - ``res_beat``
+     - 3
+     - ``req_beat`` of the request beat
+   * - ``res_lane_mask``
+     - 4
+     - ``req_lane_mask`` of the request beat
+   * - ``res_status``
+     - 3
+     - status code, see the status table
+   * - ``res_data``
+     - 256
+     - FP16 RGBA per lane, lane l at ``[64*l +: 64]``, and within it R at
+       ``[15:0]``, G at ``[31:16]``, B at ``[47:32]`` and A at ``[63:48]``
+   * - ``res_credit``
+     - 1 (in)
+     - the shader returns one result credit in each cycle it is high
+
+A lane whose mask bit is clear carries zero in all four channels. A result
+whose status is not OK carries zero in all 256 data bits, whatever the mask.
+Zero is the FP16 value +0.0 (``0x0000``) in every channel.
+
+.. list-table:: Status codes (``res_status``)
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - the result is the filtered value (or zero for a beat with an empty mask)
+   * - 1
+     - DESC_ERROR
+     - the op, descriptor or sampler could not be used
+   * - 2
+     - BUS_ERROR
+     - a line fill of the quad ended in SLVERR or DECERR
+   * - 3
+     - XLATE_FAULT
+     - a line of the quad could not be translated, and the warp was not
+       parked or was cancelled
+   * - 4
+     - DATA_ERROR
+     - an uncorrectable error was found in data that the quad needed
+   * - 5 to 7
+     - reserved
+     - never sent
+
+When one quad meets more than one kind of error, its status is the first of
+XLATE_FAULT, BUS_ERROR and DATA_ERROR in that order. DESC_ERROR is decided
+before any texel is looked up, so it never meets the others.
+
+Credits
+=======
+
+Request credits count warp slots. The shader keeps a request credit counter,
+zero at reset, which is raised by every ``req_credit`` pulse and lowered by one
+when the shader sends beat 0 of a warp. Beats 1 to 7 need no credit. The TMU
+advertises its 32 warp slots after reset as described under reset above, and
+returns one credit in the cycle after the result of beat 7 of a warp has been
+sent (so the credit for a cancelled or faulted warp also returns with its beat
+7 result). Parked warps keep their slots and credits.
+
+Result credits count the shader's result buffer entries. The TMU keeps a result
+credit counter of 8 bits, zero at reset, which is raised by every ``res_credit``
+pulse and lowered by one for every result beat sent. The shader may advertise at
+most 255 credits in total, and returns one when it frees a buffer entry. Credits
+may be advertised at any rate, including in the first cycle after reset. With
+no result credit, results wait inside the block, and request beats keep being
+accepted until all 32 warp slots are in use.
+
+Results of one warp return in beat order. Results of different warps may
+interleave and may overtake each other. Two warps that carry the same
+``req_warp_id`` return in the order in which their beat 0 was accepted, because
+no beat of a warp slot is issued while an older slot that has not yet returned
+its beat 7 holds the same warp id.
+
+Memory port
+===========
+
+The memory port is an AXI4 read master with 512-bit data, 40-bit physical
+addresses and 8-bit IDs. It has no write channels. ARCACHE, ARPROT, ARLOCK and
+ARQOS are not ports of the block and are tied by the integrator.
+
+.. list-table:: AXI read channels
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Width
+     - Use
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - 1, 1
+     - AR handshake
+   * - ``m_axi_arid``
+     - 8
+     - see the ARID map
+   * - ``m_axi_araddr``
+     - 40
+     - physical byte address
+   * - ``m_axi_arlen``
+     - 8
+     - 1 for a line fill or refetch, 0 for a descriptor or sampler fetch
+   * - ``m_axi_arsize``
+     - 3
+     - always 6 (64 bytes)
+   * - ``m_axi_arburst``
+     - 2
+     - always 1 (INCR)
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - 1, 1
+     - R handshake, ``m_axi_rready`` is high in every cycle outside reset
+   * - ``m_axi_rid``
+     - 8
+     - ID of the burst that the beat belongs to
+   * - ``m_axi_rdata``
+     - 512
+     - beat data, byte n of the beat at ``[8*n +: 8]``
+   * - ``m_axi_rresp``
+     - 2
+     - OKAY (0), EXOKAY (1), SLVERR (2) or DECERR (3)
+   * - ``m_axi_rlast``
+     - 1
+     - last beat of the burst
+
+.. list-table:: ARID map
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ARID
+     - Request
+   * - 0x00 to 0x7F
+     - line fill from the miss entry with that number, at most one per ID
+   * - 0x80
+     - line refetch after an uncorrectable error, at most one outstanding
+   * - 0x81 to 0xBF
+     - never used
+   * - 0xC0
+     - descriptor fetch, at most one outstanding
+   * - 0xC1
+     - sampler fetch, at most one outstanding
+   * - 0xC2 to 0xFF
+     - never used
+
+A line fill or refetch reads one 128-byte line with an ``araddr`` aligned to
+128 bytes, so it never crosses a 4 KiB boundary. Beat 0 carries bytes 0 to 63
+of the line and beat 1 bytes 64 to 127. A descriptor fetch reads the 64-byte
+aligned block that contains the 32-byte descriptor at
+``DESC_BASE + 32 * index``, and takes the descriptor from bits
+``[256 * index[0] +: 256]`` of the beat. A sampler fetch reads the 64-byte
+block that contains the 16-byte sampler at ``SAMP_BASE + 16 * index``, and
+takes the sampler from bits ``[128 * index[1:0] +: 128]``. Descriptor and
+sampler tables are at physical addresses and are not translated. Texture
+addresses are 48-bit virtual addresses and are translated through the MMU port.
+
+The slave may return bursts of different IDs in any order and may interleave
+their beats. Beats of one burst arrive in order, as AXI requires. The TMU counts
+the beats of each burst itself, and ``m_axi_rlast`` is only checked by an
+assertion. OKAY and EXOKAY are good responses. A SLVERR or DECERR on either
+beat of a line fill makes the whole line an error line, and one on a descriptor
+or sampler fetch fails that fetch. Data from a beat with an error response is
+never used. An R beat whose ID has no burst outstanding is a protocol violation.
+
+When more than one request is ready in a cycle, AR issues them in this
+priority: the refetch, then a descriptor fetch, then a sampler fetch, then line
+fills. The order among line fills is free.
+
+MMU port
+========
+
+The MMU port carries page walks for the micro-TLB. A walk request is
+transferred when ``mmu_req_valid`` and ``mmu_req_ready`` are both high, and a
+response when ``mmu_rsp_valid`` and ``mmu_rsp_ready`` are both high.
+``mmu_rsp_ready`` is high in every cycle outside reset.
+
+.. list-table:: MMU port
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Width
+     - Content
+   * - ``mmu_req_valid``, ``mmu_req_ready``
+     - 1, 1
+     - request handshake
+   * - ``mmu_req_id``
+     - 3
+     - walk id 0 to 7
+   * - ``mmu_req_vpn``
+     - 36
+     - virtual page number at 4 KiB granularity, VA[47:12]
+   * - ``mmu_rsp_valid``, ``mmu_rsp_ready``
+     - 1, 1
+     - response handshake
+   * - ``mmu_rsp_id``
+     - 3
+     - walk id of the request answered
+   * - ``mmu_rsp_ppn``
+     - 28
+     - physical page number at 4 KiB granularity, PA[39:12]
+   * - ``mmu_rsp_page_size``
+     - 1
+     - 0 for a 4 KiB page, 1 for a 64 KiB page
+   * - ``mmu_rsp_fault``
+     - 2
+     - 0 none, 1 not mapped, 2 permission, 3 bus error during the walk
+
+Up to eight walks are outstanding, one per walk id. A walk id is used again only
+after its response has been received. Responses may return in any order. A
+response with a nonzero ``mmu_rsp_fault`` is a translation fault, whatever its
+type, and its other fields are ignored. Faulting translations are never stored
+in the micro-TLB.
+
+For a 4 KiB page the physical address is ``{ppn, VA[11:0]}``. For a 64 KiB page
+the low four bits of ``ppn`` are ignored and the physical address is
+``{ppn[27:4], VA[15:0]}``.
+
+The micro-TLB holds 32 translations. A 4 KiB entry matches when VA[47:12] is
+equal, a 64 KiB entry when VA[47:16] is equal. When more than one entry matches,
+the entry with the lowest index is used. A miss to a page that already has a
+walk outstanding waits for that walk and issues none of its own. Because the
+page size is not known before the walk, walks are merged on VA[47:12], so two
+misses to different 4 KiB pages of one 64 KiB page may issue two walks. Both
+responses are stored, and the duplicate entry is harmless. The choice of the
+entry to replace is free. A matching entry with bad parity is invalidated and
+the lookup becomes a miss (TLB_PARITY is counted).
+
+Control port and registers
+==========================
+
+The control port is an APB slave with a 4 KiB window of 32-bit registers.
+
+.. list-table:: APB port
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Width
+     - Use
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1 each
+     - APB control
+   * - ``paddr``
+     - 12
+     - byte address, bits [1:0] are ignored
+   * - ``pwdata``, ``prdata``
+     - 32 each
+     - write and read data
+   * - ``pready``
+     - 1
+     - high in every cycle outside reset, so every access takes two cycles
+   * - ``pslverr``
+     - 1
+     - high in the access phase of an access to an unmapped address
+   * - ``irq``
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+A read of an unmapped address returns zero with ``pslverr`` and a write to one
+is ignored with ``pslverr``. A write to a read-only register or field is
+ignored without an error, and a read of a write-only register returns zero.
+Reserved fields read zero. A register write takes effect in the cycle after the
+access phase.
+
+Access types are RO (read only), RW (read and write), WO (write only, reads
+zero), W1S (write 1 to start, reads 1 while busy), W1C (write 1 to clear) and
+WC (any write clears the whole register).
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 14 24 8 54
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x4142_5401
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] ENABLE
+   * - 0x008
+     - STATUS
+     - RO
+     - [0] IDLE, [1] FAULTQ_NONEMPTY, [2] FAULTQ_OVERFLOW, [3] INV_BUSY
+   * - 0x010
+     - DESC_BASE_LO
+     - RW
+     - [31:6] descriptor table PA[31:6], [5:0] read zero
+   * - 0x014
+     - DESC_BASE_HI
+     - RW
+     - [7:0] descriptor table PA[39:32]
+   * - 0x018
+     - DESC_COUNT
+     - RW
+     - [16:0] number of descriptors
+   * - 0x020
+     - SAMP_BASE_LO
+     - RW
+     - [31:6] sampler table PA[31:6], [5:0] read zero
+   * - 0x024
+     - SAMP_BASE_HI
+     - RW
+     - [7:0] sampler table PA[39:32]
+   * - 0x028
+     - SAMP_COUNT
+     - RW
+     - [12:0] number of samplers
+   * - 0x030
+     - INVALIDATE
+     - W1S
+     - [0] TEXEL_CACHE, [1] DESC_CACHE, [2] TLB
+   * - 0x040
+     - IRQ_STATUS
+     - RO
+     - [0] FAULTQ_NONEMPTY, [1] COUNTER_CHANGED
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - [0] FAULTQ_NONEMPTY, [1] COUNTER_CHANGED
+   * - 0x048
+     - IRQ_CLEAR
+     - W1C
+     - [1] clears IRQ_STATUS.COUNTER_CHANGED
+   * - 0x050
+     - FAULTQ_STATUS
+     - RO
+     - [6:0] COUNT (0 to 64), [8] OVERFLOW
+   * - 0x054
+     - FAULTQ_POP
+     - WO
+     - [0] POP removes the head record, [1] CLEAR_OVERFLOW
+   * - 0x058
+     - FAULTQ_HEAD0
+     - RO
+     - head record, see the fault record table
+   * - 0x05C
+     - FAULTQ_HEAD1
+     - RO
+     - head record ADDRESS[31:0]
+   * - 0x060
+     - FAULTQ_HEAD2
+     - RO
+     - [15:0] head record ADDRESS[47:32], [31:16] DESC_INDEX
+   * - 0x080
+     - PARK_CMD
+     - WO
+     - [3:0] SLOT, [5:4] COMMAND (1 REPLAY, 2 CANCEL)
+   * - 0x084
+     - PARK_VALID
+     - RO
+     - [15:0] one bit per park slot that holds a warp
+   * - 0x100 + 16k
+     - PARK_INFO (k = 0 to 15)
+     - RO
+     - [4:0] WARP_SLOT, [10:5] WARP_ID, [13:11] RESUME_BEAT, [31] VALID
+   * - 0x104 + 16k
+     - PARK_ADDR_LO
+     - RO
+     - faulting line VA[31:0]
+   * - 0x108 + 16k
+     - PARK_ADDR_HI
+     - RO
+     - [15:0] faulting line VA[47:32]
+   * - 0x200 + 4n
+     - ERR_COUNT (n = 0 to 13)
+     - WC
+     - 32-bit saturating error counter n, see the counter table
+   * - 0x280
+     - COUNTER_IRQ_ENABLE
+     - RW
+     - [13:0] bit n enables counter n to set COUNTER_CHANGED
+   * - 0x300
+     - PERF_CYCLES
+     - WC
+     - cycles since reset or the last write
+   * - 0x304
+     - PERF_QUADS
+     - WC
+     - result beats sent
+   * - 0x308
+     - PERF_HITS
+     - WC
+     - line lookups that hit a PENDING or READY line
+   * - 0x30C
+     - PERF_MISSES
+     - WC
+     - line lookups that allocated a line
+   * - 0x310
+     - PERF_RBEATS
+     - WC
+     - R beats accepted
+
+Every RW field and every counter resets to zero. Every address not in the table
+is unmapped, including 0x10C + 16k. The performance counters are 32 bits and
+wrap, and the error counters stop at 0xFFFF_FFFF.
+
+CTRL.ENABLE gates quad issue. While it is clear, request beats are still
+accepted into free warp slots and credits are still advertised, but no quad is
+issued, so the block fills up and waits. Clearing it stops issue after the quad
+in progress, and quads already issued complete.
+
+STATUS.IDLE is 1 when no warp slot is in use and no fill, refetch, walk,
+descriptor fetch or sampler fetch is outstanding. STATUS.FAULTQ_NONEMPTY and
+STATUS.FAULTQ_OVERFLOW mirror FAULTQ_STATUS, and STATUS.INV_BUSY is the OR of
+the three INVALIDATE bits.
+
+DESC_COUNT and SAMP_COUNT bound the indices. A quad whose descriptor index is
+not below DESC_COUNT, or whose sampler index is not below SAMP_COUNT, returns
+DESC_ERROR. A new base or count applies to lookups after the write. Software
+must invalidate the descriptor cache after it changes a base or a table entry,
+because cached entries are not checked against memory.
+
+Writing 1 to an INVALIDATE bit starts that invalidate, and the bit reads 1
+until it is complete. Writing 1 to a bit that is already set has no further
+effect. The texel cache and descriptor cache invalidates stop quad issue, wait
+until no quad is in flight between issue and result, clear every valid bit of
+that cache and then let issue resume. The TLB invalidate stops new walks, waits
+for the outstanding walks to return, clears every TLB entry and lets walks
+resume. Parked warps have no quad in flight, so they never hold up an
+invalidate.
+
+IRQ_STATUS.FAULTQ_NONEMPTY is 1 while the fault queue holds a record.
+IRQ_STATUS.COUNTER_CHANGED is set when an error counter whose
+COUNTER_IRQ_ENABLE bit is set is incremented (or would be, if it is saturated),
+and stays set until it is cleared through IRQ_CLEAR. A set event and a clear in
+the same cycle leave the bit set.
+
+Fault queue
+-----------
+
+The fault queue holds up to 64 records in the order in which they were made.
+FAULTQ_HEAD0 to FAULTQ_HEAD2 show the oldest record, and writing 1 to
+FAULTQ_POP.POP removes it. A pop of an empty queue is ignored. When a record
+is made while the queue holds 64, it is dropped, FAULTQ_STATUS.OVERFLOW is
+set and ERR_COUNT 11 (FAULTQ_OVERFLOW) is incremented. OVERFLOW stays set until
+it is cleared through FAULTQ_POP.CLEAR_OVERFLOW. A record made in the same
+cycle as a pop of a full queue is kept.
+
+.. list-table:: FAULTQ_HEAD0
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Content
+   * - [2:0]
+     - TYPE
+     - fault type
+   * - [7:3]
+     - WARP_SLOT
+     - warp slot of the quad
+   * - [10:8]
+     - BEAT
+     - beat of the quad
+   * - [16:11]
+     - WARP_ID
+     - shader warp id of the quad
+   * - [19:17]
+     - STATUS
+     - status of the quad's result
+   * - [23:20]
+     - PARK_SLOT
+     - park slot, valid when PARKED is set
+   * - [24]
+     - PARKED
+     - the warp was parked by this fault
+   * - [30:25]
+     - reserved
+     - zero
+   * - [31]
+     - VALID
+     - the queue is not empty, all other fields are zero when clear
+
+.. list-table:: Fault types and record addresses
+   :header-rows: 1
+   :widths: 8 22 30 40
+
+   * - Type
+     - Name
+     - Cause
+     - ADDRESS
+   * - 0
+     - FAULT_DESC_INDEX
+     - descriptor index not below DESC_COUNT
+     - the descriptor index
+   * - 1
+     - FAULT_DESC_INVALID
+     - descriptor failed validation, or reserved op
+     - descriptor PA, or zero for a reserved op
+   * - 2
+     - FAULT_DESC_BUS
+     - SLVERR or DECERR on the descriptor fetch
+     - descriptor PA
+   * - 3
+     - FAULT_SAMP_INDEX
+     - sampler index not below SAMP_COUNT
+     - the sampler index
+   * - 4
+     - FAULT_SAMP_INVALID
+     - sampler failed validation, or SLVERR or DECERR on its fetch
+     - sampler PA
+   * - 5
+     - FAULT_LINE_BUS
+     - SLVERR or DECERR on a line fill
+     - line VA
+   * - 6
+     - FAULT_XLATE
+     - translation fault on a line
+     - line VA
+   * - 7
+     - FAULT_DATA
+     - uncorrectable error in data the quad needed
+     - line VA, or zero when the error was in the request RAM or the
+       footprint FIFO
+
+DESC_INDEX in FAULTQ_HEAD2 is the quad's descriptor index, or zero when the
+error was in the request RAM. The descriptor PA is ``DESC_BASE + 32 * index``
+and the sampler PA is ``SAMP_BASE + 16 * index``, both at the time of the
+fetch.
+
+A record is made for every result beat whose status is not OK, in the cycle in
+which that result is sent, with one exception. The beats of a cancelled warp
+that return XLATE_FAULT make no record, because their fault was recorded when
+the warp was parked. Parking a warp makes one record (TYPE FAULT_XLATE, STATUS
+XLATE_FAULT, PARKED 1) in the cycle in which the faulted beat reaches result
+return, and no result is sent for that beat then. When a quad has more than one
+failing line, the record names the first failing line of its status kind in
+pass order, and within a pass in texel order.
+
+Park slots
+----------
+
+PARK_VALID and the PARK_INFO registers show the parked warps. WARP_SLOT is the
+warp slot, WARP_ID the shader warp id, RESUME_BEAT the beat that faulted, and
+the address registers hold the line VA that faulted. A park slot is freed when
+the command written to it has been carried out.
+
+Writing PARK_CMD with COMMAND REPLAY (1) or CANCEL (2) hands the parked warp in
+SLOT back to the front end. A command to a slot that holds no warp, a COMMAND
+of 0 or 3, and a second command to a slot whose first command is still waiting
+are ignored. The command waits until the warp has no quad in flight, and is
+then carried out as described under fault parking.
+
+.. list-table:: Error counters (ERR_COUNT n at 0x200 + 4n)
+   :header-rows: 1
+   :widths: 6 22 72
+
+   * - n
+     - Name
+     - Incremented once for every
+   * - 0
+     - DATA_SBE
+     - 64-bit data-store word corrected on a read
+   * - 1
+     - DATA_DBE
+     - footprint FIFO head read that found an uncorrectable data-store word
+   * - 2
+     - TAG_PARITY
+     - line lookup that found a way of its set with bad tag, valid or state
+       parity
+   * - 3
+     - STATE_PARITY
+     - line of the footprint FIFO head found with bad state parity
+   * - 4
+     - TLB_PARITY
+     - TLB lookup that found a matching entry with bad parity
+   * - 5
+     - DESC_PARITY
+     - descriptor, sampler or level-table entry found with bad parity
+   * - 6
+     - FIFO_DBE
+     - footprint FIFO entry with an uncorrectable payload or side-array word
+   * - 7
+     - REQ_DBE
+     - request beat read from the request RAM with an uncorrectable word
+   * - 8
+     - BUS_ERROR
+     - burst (line fill, refetch, descriptor or sampler fetch) with SLVERR or
+       DECERR on any beat
+   * - 9
+     - XLATE_FAULT
+     - walk response with a nonzero fault
+   * - 10
+     - DESC_ERROR
+     - result beat sent with status DESC_ERROR
+   * - 11
+     - FAULTQ_OVERFLOW
+     - fault record dropped because the queue was full
+   * - 12
+     - REFETCH
+     - line refetch started
+   * - 13
+     - META_ERROR
+     - uncorrectable reference count or miss-entry word
+
+Textures in memory
+==================
+
+Descriptor
+----------
+
+A texture descriptor is 256 bits, stored little-endian, with bit 0 the least
+significant bit of its first byte.
+
+.. list-table:: Texture descriptor
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Content
+   * - [47:0]
+     - base
+     - virtual address of level 0 of layer 0, 128-byte aligned
+   * - [51:48]
+     - format
+     - format code, see the format table
+   * - [52]
+     - srgb
+     - RGB channels are sRGB encoded
+   * - [54:53]
+     - view
+     - 0 VIEW_2D, 1 VIEW_2D_ARRAY, 2 VIEW_CUBE, 3 reserved for 3D
+   * - [55]
+     - valid
+     - must be 1
+   * - [69:56]
+     - width_m1
+     - width W of level 0, minus 1
+   * - [83:70]
+     - height_m1
+     - height H of level 0, minus 1
+   * - [94:84]
+     - layers_m1
+     - number of layers, minus 1
+   * - [98:95]
+     - levels_m1
+     - number of mip levels, minus 1
+   * - [255:99]
+     - reserved
+     - must be zero
+
+A descriptor is valid when all of these hold:
+
+* valid is 1 and every reserved bit is 0,
+* format is 0 to 9,
+* srgb is 0 unless format is RGBA8, BC1, BC2 or BC3,
+* view is 0, 1 or 2,
+* base[6:0] is 0,
+* levels_m1 + 1 is at most floor(log2(max(W, H))) + 1,
+* for VIEW_2D, layers_m1 is 0,
+* for VIEW_CUBE, W equals H and layers_m1 is 5.
+
+A descriptor that fails any rule, or whose fetch ends in SLVERR or DECERR, is
+not used. Its failure is kept in the descriptor cache like a valid entry, so
+later quads with the same index return DESC_ERROR without a new fetch until the
+entry is replaced or the descriptor cache is invalidated.
+
+.. list-table:: Formats
+   :header-rows: 1
+   :widths: 8 16 12 64
+
+   * - Code
+     - Name
+     - Texel
+     - Channels
+   * - 0
+     - RGBA8
+     - 32 bits
+     - R [7:0], G [15:8], B [23:16], A [31:24], UNORM (sRGB allowed)
+   * - 1
+     - RGB10A2
+     - 32 bits
+     - R [9:0], G [19:10], B [29:20], A [31:30], UNORM
+   * - 2
+     - RG16F
+     - 32 bits
+     - R [15:0], G [31:16], FP16
+   * - 3
+     - RGBA16F
+     - 64 bits
+     - R [15:0], G [31:16], B [47:32], A [63:48], FP16
+   * - 4
+     - R32F
+     - 32 bits
+     - R [31:0], FP32
+   * - 5
+     - BC1
+     - 8-byte block
+     - RGB with 1-bit alpha (sRGB allowed)
+   * - 6
+     - BC2
+     - 16-byte block
+     - RGB with explicit 4-bit alpha (sRGB allowed)
+   * - 7
+     - BC3
+     - 16-byte block
+     - RGB with interpolated alpha (sRGB allowed)
+   * - 8
+     - BC4
+     - 8-byte block
+     - R, UNORM
+   * - 9
+     - BC5
+     - 16-byte block
+     - R and G, UNORM
+   * - 10 to 15
+     - reserved
+     -
+     - invalid
+
+Texel bit fields are taken from the texel's bytes read as one little-endian
+word.
+
+Sampler
+-------
+
+A sampler is 128 bits, stored little-endian like a descriptor.
+
+.. list-table:: Sampler
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Content
+   * - [0]
+     - mag_linear
+     - magnification filter, 0 nearest, 1 linear
+   * - [1]
+     - min_linear
+     - minification filter, 0 nearest, 1 linear
+   * - [3:2]
+     - mip_mode
+     - 0 MIP_NONE (level 0 only), 1 MIP_NEAREST, 2 MIP_LINEAR, 3 invalid
+   * - [5:4]
+     - address_u
+     - 0 ADDR_WRAP, 1 ADDR_MIRROR, 2 ADDR_CLAMP (to edge), 3 ADDR_BORDER
+   * - [7:6]
+     - address_v
+     - as address_u
+   * - [9:8]
+     - address_w
+     - as address_u, held for 3D views and unused by the others
+   * - [14:10]
+     - max_aniso
+     - maximum anisotropy, 1 to 16
+   * - [15]
+     - valid
+     - must be 1
+   * - [31:16]
+     - lod_bias
+     - signed Q8.8
+   * - [43:32]
+     - min_lod
+     - unsigned Q4.8
+   * - [55:44]
+     - max_lod
+     - unsigned Q4.8
+   * - [63:56]
+     - reserved
+     - must be zero
+   * - [127:64]
+     - border
+     - FP16 border colour, R [79:64], G [95:80], B [111:96], A [127:112]
+
+A sampler is valid when valid is 1, mip_mode is not 3, max_aniso is 1 to 16,
+min_lod is not above max_lod and the reserved bits are zero. A sampler that
+fails, or whose fetch ends in SLVERR or DECERR, is kept as a failed entry in the
+same way as a descriptor. For a VIEW_CUBE texture the address modes are ignored
+and the faces are joined seamlessly.
+
+Levels, layers and tiles
+------------------------
+
+Level l of a texture is ``W_l = max(1, W >> l)`` texels wide and
+``H_l = max(1, H >> l)`` high. A level is stored as tiles of 128 bytes, one
+tile per cache line, and its tiles are stored row by row. Each format has its
+own tile, measured in texels for uncompressed formats and in 4x4 blocks for BC
+formats.
+
+.. list-table:: Tiles
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Formats
+     - Tile
+     - Byte offset in the line
+   * - RGBA8, RGB10A2, RG16F, R32F
+     - 8x4 texels
+     - ``4 * (8 * y + x)``
+   * - RGBA16F
+     - 4x4 texels
+     - ``8 * (4 * y + x)``
+   * - BC1, BC4
+     - 4x4 blocks
+     - ``8 * (4 * by + bx)``
+   * - BC2, BC3, BC5
+     - 4x2 blocks
+     - ``16 * (4 * by + bx)``
+
+Here x and y are the texel position within the tile and bx and by the block
+position within the tile. Byte o of a line is held in data store bank
+``o[6:4]``, in 64-bit word ``o[3]`` of that bank's row, so AXI beat 0 writes
+banks 0 to 3 and beat 1 banks 4 to 7. For 32-bit texels the bank is
+{y[1:0], x[2]} and the word x[1], which lets any 4x4 texel window be read in
+one cycle. For a BC format, texel (X, Y) of a level is in block
+``(X >> 2, Y >> 2)`` at position ``(X & 3, Y & 3)`` within the block, and the
+level is ``BW_l = ceil(W_l / 4)`` blocks wide and ``BH_l = ceil(H_l / 4)`` high.
+
+With a tile of ``tw`` by ``th`` texels or blocks, level l has
+``TX_l = ceil(W_l / tw)`` tiles per row (``ceil(BW_l / tw)`` for BC) and
+``TY_l`` rows of tiles likewise, and its size is ``128 * TX_l * TY_l`` bytes.
+Level 0 starts at offset 0, and level l + 1 starts where level l ends. The
+layer stride is the sum of the sizes of all levels of the texture, and layer k
+starts at ``base + k * stride``. The faces of a cube are layers 0 to 5 in the
+order +X, -X, +Y, -Y, +Z, -Z. Tile (tx, ty) of level l of layer k is the line
+at virtual address
+
+::
+
+   base + k * stride + offset(l) + 128 * (ty * TX_l + tx)
+
+Address arithmetic is modulo 2^48. Level offsets and the stride fit in 26 bits
+of 128-byte units for every valid descriptor.
+
+For example, a 20x10 RGBA8 texture with three levels has levels of 20x10, 10x5
+and 5x2 texels, with 3x3, 2x2 and 1x1 tiles, so its levels start at byte 0,
+1152 and 1664 and its layer stride is 1792 bytes.
+
+Sampling arithmetic
+===================
+
+This section defines a result bit for bit. The model must compute exactly these
+steps. Integers are exact and unbounded unless a width is given, ``>>`` on a
+signed value is a floor shift, ``mod`` returns a value with the sign of the
+divisor, and ``sat16(x)`` clamps x to the signed 16-bit range
+[-32768, 32767].
+
+Floating-point conventions
+--------------------------
+
+Every floating-point operation below is a single IEEE binary32 add, subtract or
+multiply, rounded to nearest even (RNE), with no fused operations. Denormal
+operands are read as zero of the same sign, and a denormal result is replaced by
+zero of the same sign (FTZ). A NaN result is the quiet NaN ``0x7FC0_0000``. A
+multiplication by 0.5 or by a power of two from a table is such an operation
+too, so it can flush to zero. In the pseudo-code, ``+``, ``-`` and ``*`` on
+FP32 values mean these operations, evaluated in the order written with
+parentheses, and negation only flips the sign bit.
+
+Every FP32 input from the request port (coordinates, ``req_lod`` and
+gradients) is cleaned before use: a denormal becomes zero of the same sign and
+a NaN becomes +0.0. Infinities are kept and handled where each step says.
+
+Two functions turn FP32 values into fixed point exactly, without FP rounding:
+
+* ``fix(v, n) = floor(v * 2^n)`` as an integer, computed from the sign,
+  exponent and mantissa of v, with ``+inf`` and ``-inf`` as unbounded values
+  that every later clamp resolves,
+* ``q88(v) = sat16(fix(v, 8))``, a signed Q8.8 value.
+
+Derivatives
+-----------
+
+SAMPLE and SAMPLE_BIAS take coarse derivatives from the quad, the same for all
+four lanes. For each of the coordinates c in s, t and r::
+
+   dcdx = c[lane 1] - c[lane 0]
+   dcdy = c[lane 2] - c[lane 0]
+
+The coordinates of every lane are used, whether or not the lane is in the mask.
+SAMPLE_GRAD takes each lane's own six gradients from ``req_grad``. SAMPLE_LOD
+takes no derivatives. Wherever a derivative or a face-space derivative is NaN
+(for example ``inf - inf``), it is replaced by +0.0 before the next step uses
+it.
+
+For VIEW_2D and VIEW_2D_ARRAY views the normalized coordinates of a lane are
+(s, t) and its derivatives are (dsdx, dtdx) and (dsdy, dtdy). The r
+derivatives are not used. For VIEW_CUBE they come from the cube front below.
+
+Cube face selection
+-------------------
+
+For a cube view each lane's direction is (x, y, z) = (s, t, r) after cleaning.
+If any component is infinite, each infinite component is replaced by +1.0 or
+-1.0 with its sign, each finite component by +0.0, and the face-space
+derivatives of the lane are zero.
+
+The major axis is the component with the largest magnitude. Ties go to z over
+y, and y over x::
+
+   if |z| >= |y| and |z| >= |x|:  axis z
+   elif |y| >= |x|:               axis y
+   else:                          axis x
+
+The face is the positive face of the axis when the component's sign bit is
+clear, otherwise the negative face. Each face takes sc, tc and the major
+magnitude m from the direction, and the same expressions applied to a
+derivative vector (dx, dy, dz) give dsc, dtc and dm.
+
+.. list-table:: Cube faces
+   :header-rows: 1
+   :widths: 10 10 15 15 15
+
+   * - Face
+     - Layer
+     - sc
+     - tc
+     - m
+   * - +X
+     - 0
+     - -z
+     - -y
+     - +x
+   * - -X
+     - 1
+     - +z
+     - -y
+     - -x
+   * - +Y
+     - 2
+     - +x
+     - +z
+     - +y
+   * - -Y
+     - 3
+     - +x
+     - -z
+     - -y
+   * - +Z
+     - 4
+     - +x
+     - -y
+     - +z
+   * - -Z
+     - 5
+     - -x
+     - -y
+     - -z
+
+The reciprocal of m is taken from a 128-entry table and refined by two
+Newton-Raphson steps. Write m as ``2^E * x`` with x in [1, 2), and let k be
+bits [22:16] of m's mantissa::
+
+   T_rcp[k] = floor(65536 / (1 + (2k + 1) / 256) + 1/2) / 65536     k = 0..127
+   y0 = T_rcp[k]
+   y1 = y0 * (2.0 - x * y0)
+   y2 = y1 * (2.0 - x * y1)
+   q  = y2 * 2^-E
+
+The last step only changes the exponent, and it flushes to zero when the result
+is below the normal range. When m is zero, q is not formed, the face
+coordinates are 0.5 and the face-space derivatives are zero.
+
+Face coordinates and face-space derivatives are then, for d in x and y::
+
+   a = sc * q
+   b = tc * q
+   s_face = (a + 1.0) * 0.5
+   t_face = (b + 1.0) * 0.5
+   dsd = (q * (dsc_d - a * dm_d)) * 0.5
+   dtd = (q * (dtc_d - b * dm_d)) * 0.5
+
+For SAMPLE and SAMPLE_BIAS, ``(dx, dy, dz)`` are the quad's direction
+differences (dsdx, dtdx, drdx) and (dsdy, dtdy, drdy), and for SAMPLE_GRAD the
+lane's own gradients in the same order. The lane continues with (s_face,
+t_face) as its coordinates, (dsx, dtx) and (dsy, dty) as its derivatives, the
+face as its layer and the face size W = H as its level 0 size. Because every
+lane chooses its own face, the lanes of a quad can have different derivatives.
+
+Level of detail
+---------------
+
+The level of detail is computed per lane in signed Q8.8. The log2 of an FP32
+value v uses a 128-entry table on the mantissa::
+
+   T_log[k] = floor(256 * log2(1 + k / 128) + 1/2)      k = 0..127
+   L(v) = -32768                    if v is zero
+        = 32767                     if v is infinite
+        = 256 * E + T_log[k]        otherwise, |v| = 2^E * (1 + f), k = f's top 7 bits
+
+The table holds 0 at k = 0, so the log2 of a power of two is exact. With W0 and
+H0 the width and height of level 0 as FP32 values::
+
+   lux = sat16(L(dsdx) + L(W0))      lvx = sat16(L(dtdx) + L(H0))
+   luy = sat16(L(dsdy) + L(W0))      lvy = sat16(L(dtdy) + L(H0))
+   lx = max(lux, lvx)                ly = max(luy, lvy)
+
+This is the ``max(|du/dx|, |dv/dx|)`` approximation of rho that the Vulkan
+specification allows in section "Scale Factor Operation, Level-of-Detail
+Operation and Image Level(s) Selection". The major axis is x when
+``lx >= ly`` and y otherwise, and ``lmax`` and ``lmin`` are the larger and
+smaller of the two. The anisotropy and probe count follow from a 16-entry table::
+
+   LOGK[n] = L(n)                                        n = 1..16
+           = 0, 256, 406, 512, 594, 662, 719, 768,
+             812, 850, 886, 918, 947, 975, 1000, 1024
+   leta = min(lmax - lmin, LOGK[max_aniso])
+   N    = the smallest n in 1..16 with LOGK[n] >= leta
+   lambda_base = sat16(lmax - leta)
+
+For SAMPLE_LOD, ``lambda_base = q88(lod)`` and N is 1. The bias and clamp
+follow, with the shader's bias only for SAMPLE_BIAS::
+
+   shader_bias = q88(lod) for SAMPLE_BIAS, else 0
+   lambda1 = sat16(lambda_base + lod_bias + shader_bias)
+   lambda  = min(max(lambda1, min_lod), max_lod)
+
+The lane is magnified when ``lambda <= 0``, and then uses mag_linear,
+otherwise min_linear. With ``q = levels_m1`` the levels are chosen by the
+sampler's mip mode::
+
+   MIP_NONE:     level = 0, blend = 0
+   MIP_NEAREST:  d = min(max(lambda, 0), 256 * q)
+                 level = (d + 127) >> 8, blend = 0
+   MIP_LINEAR:   d = min(max(lambda, 0), 256 * q)
+                 level = d >> 8, frac = d & 255, blend = (frac != 0)
+
+MIP_NEAREST rounds d + 0.5 up and subtracts one, so a fraction of exactly one
+half stays on the finer level. With blend set, the lane reads the fine level
+``level`` and the coarse level ``level + 1`` and blends them with the 8-bit
+``frac``.
+
+Example: a lane of a SAMPLE quad on a 256x256 texture with s differences of
+1/64 along x and 1/256 along y, no t change, gives ``lx = 512`` and
+``ly = 0``. With max_aniso 16, leta is 512 and N is 4, and lambda_base is 0,
+so four probes are taken on level 0.
+
+Probes and passes
+-----------------
+
+A lane with N probes samples at N positions along its major axis. The probe
+offsets and the averaging weight come from tables with 16 fraction bits::
+
+   P[N][i] = floor(65536 * (i / (N + 1) - 1/2) + 1/2) / 65536   i = 1..N
+   R[N]    = floor(65536 / N + 1/2) / 65536
+
+Both are computed exactly with integers, and R[N] is an exact FP32 value. The
+probes move the lane's coordinates along its major-axis derivative (ds, dt),
+which is (dsdx, dtdx) for x and (dsdy, dtdy) for y. The move is made in fixed
+point after the first reduction described under texel coordinates, so probe i
+of the lane's s axis is::
+
+   O_s = floor(P[N][i] * ds * 2^24)       exact, 0 when ds is zero or infinite
+   S_i = reduce(reduce(fix(s, 24)) + O_s)
+
+and t likewise with dt. For N = 1, and for SAMPLE_LOD, P is 0 and the single
+probe is at (s, t).
+
+The hardware runs a quad as passes. With Nq the largest N of the quad's active
+lanes, the quad has a fine pass for every i from 1 to Nq, and a coarse pass for
+each i as well when any active lane has blend set. Lane l takes part in the
+passes of probe i only when ``i <= N_l``, and in the coarse ones only when its
+own blend is set. Each lane uses its own level, fraction and probes. The pass
+structure does not change any value, and the model can compute each lane on its
+own.
+
+Texel coordinates
+-----------------
+
+For one probe at one level l, of size W_l by H_l (the face size at level l for
+a cube), each axis is reduced by the sampler's address mode and turned into a
+texel coordinate with 8 sub-texel bits. The reduction of a fixed-point value S
+with 24 fraction bits is, for s with address_u (t uses address_v and H_l)::
+
+   WRAP:           reduce(S) = S mod 2^24              (0 for an infinity)
+   MIRROR:         reduce(S) = S mod 2^25              (0 for an infinity)
+   CLAMP, BORDER:  reduce(S) = min(max(S, -2^25), 3 * 2^24)
+   cube:           reduce(S) = min(max(S, 0), 2^24 - 1)
+
+It is applied to the coordinate and again after the probe offset, as given
+under probes. The result S_i is scaled to the level::
+
+   U = (S_i * W_l) >> 16
+
+For a nearest lane the texel column is ``i = U >> 8``. For a linear lane::
+
+   U1 = U - 128
+   i0 = U1 >> 8,  i1 = i0 + 1,  alpha = U1 & 255
+
+Every column index is then mapped by the address mode, with W = W_l::
+
+   WRAP:    i mod W
+   MIRROR:  n = i mod 2W,  n if n < W, else 2W - 1 - n
+   CLAMP:   min(max(i, 0), W - 1)
+   BORDER:  i if 0 <= i < W, else the texel is a border texel
+   cube:    i if 0 <= i < W, else the seam mapping below
+
+Rows j0, j1 and beta come from t, H_l and address_v in the same way. A texel is
+a border texel when its column or its row is outside the level under BORDER.
+
+Example: for a 1x1 level under WRAP, s = 0.5 gives U = 128, U1 = 0, i0 = 0,
+alpha = 0, and s = 0.0 gives U1 = -128, i0 = -1, alpha = 128. Both columns map
+to 0 in both cases, so the result is texel 0 whatever the weights. Under
+MIRROR, s = 1.25 gives S_i = 1.25 * 2^24 and U = 320 on a 1x1 level, so
+i0 = 0 and alpha = 192, and column 1 maps back to 0.
+
+For a VIEW_2D_ARRAY texture the layer of a lane is
+``min(max(floor(r + 1/2), 0), layers_m1)``, evaluated exactly on the cleaned
+FP32 value r (an infinity clamps). For VIEW_2D it is 0, and for VIEW_CUBE it is
+the face. The layer is the same for every probe and level of the lane.
+
+Cube seams and corners
+----------------------
+
+On a cube face a linear footprint can reach one texel past an edge. A texel
+with exactly one index outside [0, W - 1] is read from the neighbouring face.
+In the table, k is the index that stays inside the face (the row for the left
+and right edges, the column for the top and bottom edges).
+
+.. list-table:: Cube seam mapping
+   :header-rows: 1
+   :widths: 10 16 16 16 16
+
+   * - Face
+     - i = -1
+     - i = W
+     - j = -1
+     - j = W
+   * - +X
+     - +Z (W-1, k)
+     - -Z (0, k)
+     - +Y (W-1, W-1-k)
+     - -Y (W-1, k)
+   * - -X
+     - -Z (W-1, k)
+     - +Z (0, k)
+     - +Y (0, k)
+     - -Y (0, W-1-k)
+   * - +Y
+     - -X (k, 0)
+     - +X (W-1-k, 0)
+     - -Z (W-1-k, 0)
+     - +Z (k, 0)
+   * - -Y
+     - -X (W-1-k, W-1)
+     - +X (k, W-1)
+     - +Z (k, W-1)
+     - -Z (W-1-k, W-1)
+   * - +Z
+     - -X (W-1, k)
+     - +X (0, k)
+     - +Y (k, W-1)
+     - -Y (k, 0)
+   * - -Z
+     - +X (W-1, k)
+     - -X (0, k)
+     - +Y (W-1-k, 0)
+     - -Y (W-1-k, W-1)
+
+A texel with both indices outside the face is a corner texel. Its value is the
+average of the three texels that meet at that corner of the cube: the face's
+own corner texel at the clamped indices (T_own), the neighbour across the
+column edge at the clamped row (T_col), and the neighbour across the row edge
+at the clamped column (T_row). Per channel, after format conversion::
+
+   corner = ((T_own + T_col) + T_row) * 0x3EAA_AAAB
+
+where ``0x3EAA_AAAB`` is 1/3 rounded to FP32. On a 1x1 face every texel of a
+linear footprint except the face's own is a seam or corner texel.
+
+Texel formats
+-------------
+
+Each texel is converted to four FP32 channels R, G, B and A before filtering.
+
+* UNORM channels of n bits hold v and convert to ``RNE32(v / (2^n - 1))``, the
+  FP32 value nearest to the exact quotient.
+* With srgb set, the R, G and B channels of an 8-bit format convert through
+  ``S[v] = RNE32(f(v / 255))`` with ``f(c) = c / 12.92`` for ``c <= 0.04045``
+  and ``((c + 0.055) / 1.055) ^ 2.4`` otherwise, rounded from the exact value.
+  For all 256 entries this equals the float64 evaluation of f rounded to FP32.
+  Alpha stays UNORM.
+* FP16 channels convert exactly, FP16 denormals included. Infinities are kept
+  and a NaN stays a NaN.
+* An R32F texel is flushed to zero when denormal, and a NaN stays a NaN.
+
+The payload of a NaN texel is not visible, because every NaN leaves the filter
+as ``0x7E00``.
+* Channels a format lacks are G = 0.0, B = 0.0 and A = 1.0.
+
+BC blocks decode to 8-bit channels, which then convert like RGBA8 (with sRGB
+where set). Texel (x, y) within a block has index ``n = 4 * y + x``.
+
+BC1 holds the 16-bit endpoints c0 at bits [15:0] and c1 at [31:16], as RGB565
+with R in [15:11], and 2-bit indices at bits ``[32 + 2n +: 2]``. The endpoints
+expand to 8 bits by ``(r5 << 3) | (r5 >> 2)``, ``(g6 << 2) | (g6 >> 4)`` and
+the same as red for blue, giving e0 and e1. The palette, per channel, is::
+
+   c0 > c1:   p0 = e0, p1 = e1, p2 = (2*e0 + e1 + 1) / 3, p3 = (e0 + 2*e1 + 1) / 3
+   c0 <= c1:  p0 = e0, p1 = e1, p2 = (e0 + e1 + 1) / 2, p3 = 0 with alpha 0
+
+with integer division that truncates, and alpha 255 for every other entry. The
+comparison is of c0 and c1 as unsigned 16-bit numbers.
+
+BC2 holds 4-bit alphas at bits ``[4n +: 4]`` (alpha = a4 * 17) and a BC1
+colour block at bits [127:64]. BC3 holds an alpha block at bits [63:0] and a
+BC1 colour block at [127:64]. In BC2 and BC3 the colour block always uses the
+``c0 > c1`` palette.
+
+An alpha block (BC3 alpha, and each BC4 and BC5 channel) holds endpoints a0 at
+bits [7:0] and a1 at [15:8] and 3-bit indices at bits ``[16 + 3n +: 3]``::
+
+   a0 > a1:   p0 = a0, p1 = a1, p(k) = ((8 - k) * a0 + (k - 1) * a1 + 3) / 7   k = 2..7
+   a0 <= a1:  p0 = a0, p1 = a1, p(k) = ((6 - k) * a0 + (k - 1) * a1 + 2) / 5   k = 2..5
+              p6 = 0, p7 = 255
+
+BC4 decodes R from one alpha block. BC5 decodes R from the block at bits
+[63:0] and G from the block at [127:64].
+
+Filtering
+---------
+
+For a lane in one pass, the four texels of a linear footprint are
+T00 at (i0, j0), T10 at (i1, j0), T01 at (i0, j1) and T11 at (i1, j1), after
+conversion and after border and corner substitution. A border texel takes the
+sampler's border colour in all four channels, converted exactly from FP16
+whatever the format. The weights are exact FP32 values::
+
+   w00 = (256 - alpha) * (256 - beta) / 65536     w10 = alpha * (256 - beta) / 65536
+   w01 = (256 - alpha) * beta / 65536             w11 = alpha * beta / 65536
+
+Per channel, the value of one probe at one level is::
+
+   linear:   B = ((w00 * T00) + (w10 * T10)) + ((w01 * T01) + (w11 * T11))
+   nearest:  B = T
+
+The levels are blended with the 8-bit fraction, and the probes are averaged::
+
+   blend:    V_i = (B_fine * ((256 - frac) / 256)) + (B_coarse * (frac / 256))
+   no blend: V_i = B_fine
+   A = V_1, then A = A + V_i for i = 2..N
+   out = A * R[N]
+
+Finally each channel is rounded from FP32 to FP16 with RNE. Values beyond the
+FP16 range become infinities, small values become FP16 denormals, and a NaN
+becomes ``0x7E00``.
+
+Special values
+--------------
+
+NaN and infinite inputs take these paths, all defined above:
+
+* a NaN coordinate, LOD, bias or gradient is read as +0.0,
+* an infinite coordinate reduces to 0 under WRAP and MIRROR and clamps under
+  CLAMP, BORDER and for a layer, and an infinite cube direction is replaced by
+  its sign on the infinite axes,
+* an infinite derivative gives ``L = 32767``, so the lane goes to its most
+  minified level with N limited by max_aniso, and an ``inf - inf`` difference
+  is read as +0.0,
+* an infinite LOD or bias saturates in ``q88``,
+* NaN and infinite texels from FP16 and FP32 formats go through the filter
+  under IEEE rules, so a zero weight on an infinite texel gives NaN.
+
+Results and status
+==================
+
+A quad returns OK with its filtered value unless one of the errors below
+applies. A beat with an empty lane mask is a null quad: it looks up nothing,
+reads nothing and returns OK with zero data and no record. A beat that returns
+an error status carries zero data, and a fault record is made for it as
+described under the fault queue.
+
+The checks before any texel is read are made in this order, and the first
+that fails decides the record type: op code, descriptor index, sampler index,
+descriptor validity (including its fetch), sampler validity (including its
+fetch). Such a quad returns DESC_ERROR.
+
+A quad that reads texels takes its status from the lines of all its passes.
+If any line has a translation fault, the quad is a faulted quad and goes to
+fault parking. Otherwise, if any line ended in a bus error, it returns
+BUS_ERROR. Otherwise, if any data it needed was uncorrectable, it returns
+DATA_ERROR.
+
+Fault parking and replay
+========================
+
+A faulted quad reaches result return in order. On the first faulted beat of a
+warp, if one of the 16 park slots is free and the warp has not been cancelled,
+the warp is parked in it:
+
+* the faulted beat's result is withheld and a parked fault record is made,
+* beats of the same warp that are already in flight behind it are dropped at
+  result return, with no result and no record,
+* the warp's next beat to issue is set back to the faulted beat, and the warp
+  is held, so no beat is issued twice.
+
+If no park slot is free, the faulted beat returns XLATE_FAULT with a record
+whose PARKED bit is clear, and the warp goes on with its next beat.
+
+Software reads the record or the park slot, fixes the page tables, invalidates
+the TLB if it changed a mapping that may be cached, and writes PARK_CMD. The
+command is carried out once the warp has no beat in flight.
+
+* REPLAY releases the hold. The warp issues again from the faulted beat, each
+  beat only once it has been accepted, and each replayed quad is looked up
+  afresh. A faulted line is a miss, so its translation is walked again. A warp
+  that faults again is parked again, possibly in another slot.
+* CANCEL returns the faulted beat and every later beat of the warp, including
+  beats that arrive later, as XLATE_FAULT with zero data and no record.
+
+In both cases the park slot is freed when the command is carried out, and the
+warp slot and its credit are freed when beat 7's result has been sent. Results
+of the warp that were sent before the fault stand. A trilinear quad whose coarse
+level faults while its fine level is resident is a faulted quad as a whole, and
+nothing of it is returned before the replay.
+
+Ordering and shared resources
+=============================
+
+Quads are issued one per cycle in the age order of their warps, where a warp's
+age is the cycle in which its beat 0 was accepted. A warp is skipped while it
+is held, while its next beat has not been accepted, and while an older warp
+slot with the same ``req_warp_id`` has not yet returned its beat 7. A replayed
+warp keeps its age. Nothing reorders quads between issue and result return, so
+results leave in issue order.
+
+Wherever requests meet on one address or resource, the outcome is:
+
+.. list-table:: Requests that meet
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - two quads on one line
+     - The first lookup allocates the line and starts one fill. Later lookups
+       hit it while it is PENDING or READY and use the same fill. A line has at
+       most one fill in flight.
+   * - two sub-passes on one set
+     - Lookups are made in issue order, and each sees the allocations of every
+       earlier sub-pass, so one line is never allocated twice. A way whose
+       reference count is not zero is never chosen as a victim. When every way
+       of the set is locked, the tag stage stalls until one unlocks, while the
+       data store, decode, filter and result return keep running.
+   * - a lookup on an ERROR line
+     - The lookup is a miss and allocates another way. Quads that already hold
+       the ERROR line still see its error. The ERROR way becomes INVALID when
+       its reference count drains.
+   * - two misses to one page
+     - The second waits for the first walk (compared on VA[47:12]) and issues
+       no walk.
+   * - two quads on one descriptor or sampler
+     - One fetch. The quads behind it wait in order.
+   * - a refetch and new traffic
+     - The refetch goes first on the AR channel. The data store waits at the
+       failing entry, the tag stage keeps tagging until the footprint FIFO is
+       full, and other fills keep going.
+   * - a replayed warp and new warps
+     - The replayed warp is older, so it issues first. Its lines are looked up
+       again like any other quad's.
+   * - an invalidate and traffic in flight
+     - Quads issued before the invalidate use the old contents, quads issued
+       after it use none of them. A fill whose translation was looked up
+       before a TLB invalidate completes with the old translation.
+   * - two warps with one shader warp id
+     - All results of the older warp are returned before any beat of the
+       younger warp is issued.
+   * - a park command and beats in flight
+     - The command waits until the warp has no beat in flight.
+   * - fault records and results
+     - A record enters the queue in the cycle in which its result is sent (or
+       withheld by parking), so records are in result order.
+
+The order is free, and tests must not depend on it, in these cases: results of
+different warps other than the two rules above, AR order among line fills,
+walk order, the victim way among unlocked ways, the TLB entry and descriptor
+cache entry replaced, and the number of cycles between a request and its
+result.
+
+Errors
+======
+
+Every error is detected, and no path delivers data that failed its check. The
+table gives each error's handling, the status of the quads it affects, the
+fault record and the error counter. A record is made per affected result as
+described under the fault queue.
+
+.. list-table:: Error handling
+   :header-rows: 1
+   :widths: 24 36 12 14 14
+
+   * - Event
+     - Action
+     - Status
+     - Record
+     - Counter
+   * - reserved op on an active beat
+     - no lookup
+     - DESC_ERROR
+     - DESC_INVALID
+     - DESC_ERROR
+   * - descriptor index not below DESC_COUNT
+     - no fetch
+     - DESC_ERROR
+     - DESC_INDEX
+     - DESC_ERROR
+   * - sampler index not below SAMP_COUNT
+     - no fetch
+     - DESC_ERROR
+     - SAMP_INDEX
+     - DESC_ERROR
+   * - descriptor fails validation
+     - entry kept as failed
+     - DESC_ERROR
+     - DESC_INVALID
+     - DESC_ERROR
+   * - SLVERR or DECERR on a descriptor fetch
+     - entry kept as failed
+     - DESC_ERROR
+     - DESC_BUS
+     - BUS_ERROR, DESC_ERROR
+   * - sampler fails validation, or SLVERR or DECERR on its fetch
+     - entry kept as failed
+     - DESC_ERROR
+     - SAMP_INVALID
+     - DESC_ERROR (and BUS_ERROR for a bus error)
+   * - parity error in a descriptor, sampler or level-table entry
+     - entry invalidated and fetched again, the quad waits
+     - OK
+     - none
+     - DESC_PARITY
+   * - parity error in the filter's copy of a border colour
+     - the sampler entry is invalidated, so its next use fetches it again
+     - DATA_ERROR
+     - DATA (address 0)
+     - DESC_PARITY
+   * - SLVERR or DECERR on a line fill or refetch
+     - line ERROR
+     - BUS_ERROR
+     - LINE_BUS
+     - BUS_ERROR
+   * - translation fault on a line fill
+     - line ERROR with the fault flag, warp parked
+     - none, or XLATE_FAULT when not parked or cancelled
+     - XLATE
+     - XLATE_FAULT
+   * - single-bit error in the data store
+     - corrected
+     - OK
+     - none
+     - DATA_SBE
+   * - double-bit error in the data store
+     - refetch of the line into its own slot from its recorded PA, the data
+       store rewinds to the entry
+     - OK
+     - none
+     - DATA_DBE, REFETCH
+   * - third failed read of one footprint FIFO entry (double-bit error or bad
+       state after two refetches)
+     - entry retired, line left as it is
+     - DATA_ERROR
+     - DATA (line VA)
+     - DATA_DBE or STATE_PARITY
+   * - tag, valid or state parity error at lookup
+     - forced miss in another way, the bad way becomes INVALID when its count
+       drains
+     - OK
+     - none
+     - TAG_PARITY
+   * - TLB entry parity error
+     - entry invalidated, walk
+     - OK
+     - none
+     - TLB_PARITY
+   * - line state parity error at the footprint FIFO head
+     - wait until no fill owns the slot, then refetch
+     - OK
+     - none
+     - STATE_PARITY, REFETCH
+   * - uncorrectable reference count
+     - the line is never evicted again until a texel cache invalidate,
+       consumers go on
+     - OK
+     - none
+     - META_ERROR
+   * - uncorrectable miss entry
+     - fill dropped, line ERROR with the data flag
+     - DATA_ERROR
+     - DATA (line VA)
+     - META_ERROR
+   * - double-bit error in a request RAM beat
+     - the beat issues as a null quad
+     - DATA_ERROR
+     - DATA (address 0)
+     - REQ_DBE
+   * - double-bit error in a footprint FIFO payload
+     - lines released through the side array, error held to the end of the
+       quad
+     - DATA_ERROR
+     - DATA (address 0)
+     - FIFO_DBE
+   * - double-bit error in one copy of a side-array word
+     - the other copy is used
+     - OK
+     - none
+     - FIFO_DBE
+   * - fault queue full
+     - record dropped, OVERFLOW set
+     - unchanged
+     - dropped
+     - FAULTQ_OVERFLOW
+
+Single-bit errors in the request RAM, the footprint FIFO, the side array, the
+reference counts and the miss entries are corrected and not counted. The rows
+that need more detail follow.
+
+Data store errors
+-----------------
+
+The data store reads footprint FIFO entries ahead of their retirement and
+retires an entry only after all of its words passed the ECC check. On a
+double-bit error in any word of the head entry, or a bad state on one of its
+lines, the data store rewinds its read pointer to that entry and the line is
+refetched through the reserved miss entry (ARID 0x80) into the same slot, which
+rewrites the data, the state and its parity. The refetch goes out on the cycle
+after detection with the physical address recorded for the slot, without a
+walk. Every consumer of the line sees the refetched data.
+
+A slot's recorded physical address is marked invalid when the slot is
+allocated and valid when its fill's AR issues, and it is parity protected. For
+a bad line state, the data store first waits until no fill owns the slot.
+Whatever the cause, when the recorded address is invalid or has bad parity,
+the refetch is translated again from the line's tag through the normal miss
+path.
+
+Each head entry gets at most two refetches. The third detection on the same
+entry retires it with DATA_ERROR for its quad. The line stays as it is, so a
+later quad that reads it can refetch it again. A quad whose refetch ends in a
+bus error returns BUS_ERROR, and one whose translation faults on a retranslated
+refetch is a faulted quad.
+
+Reference counts and miss entries
+---------------------------------
+
+Reference counts and the slot and address fields of miss entries carry SECDED.
+An uncorrectable reference count locks the line: it is never chosen as a victim
+again until a texel cache invalidate clears it, and the quads that use it read
+it normally. An uncorrectable miss entry drops its fill. The entry stays
+allocated until both beats of its burst have returned, so its ARID is not
+reused early, and their data is discarded. The line becomes ERROR with the data
+flag, and every quad that uses it returns DATA_ERROR.
+
+Footprint FIFO and side array
+-----------------------------
+
+Each footprint FIFO entry is split into a payload and a side word. The side
+word carries the line slots, the quad tag and the end-of-pass and end-of-quad
+marks, and is stored in two copies, each with SECDED. A double-bit error in the
+payload releases the entry's lines through the side word and marks the quad.
+The error is held until the entry with the quad's end-of-quad mark, and then
+exactly one DATA_ERROR result is sent for the quad. A double-bit error in one
+copy of a side word is repaired from the other copy, so the quad is not
+affected. Both copies failing at once is outside the fault model of this
+release.
+
+Reset in mid-traffic
+====================
+
+A reset may come at any cycle, including with 128 fills, a refetch and eight
+walks outstanding, parked warps and a full fault queue. Everything in flight is
+dropped without a result or a record, and the registers return to their reset
+values. Because the AXI slave and the MMU are reset at the same time, no R beat
+or walk response of a dropped request arrives afterwards, and every ARID and
+walk id is free in the first cycle after reset. The shader must be reset at the
+same time too, so it drops its credits and its partial warps, and counts the
+32 request credits advertised after reset from zero.
+
+Performance targets
+===================
+
+The four targets below are the customer's. Each is measured by a top-level
+test in the testbench as described here, with these common conditions unless a
+target says otherwise:
+
+* the memory model is the AXI RAM behind a latency wrapper that returns the
+  first beat of a burst 256 cycles after its AR handshake and the second beat
+  on the next cycle, with ``m_axi_arready`` always high and at most one R beat
+  per cycle,
+* the MMU model answers a walk 32 cycles after its request with 64 KiB pages,
+* the shader model sends a beat in every cycle in which it is able to, and
+  advertises 64 result credits after reset, returning each one in the cycle
+  after its result,
+* nothing is preloaded, so the first descriptor, sampler and line fetches are
+  part of the run.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Target
+     - Limit
+     - Measurement
+   * - RGBA8 bilinear throughput
+     - at least 0.9 quads per clock
+     - 2,000 warps (16,000 quads) of SAMPLE with all lanes active on 64x64
+       RGBA8 textures with MIP_NONE, linear filters and WRAP. Each quad is at
+       a random position, rotated by a random angle and minified by a random
+       factor from 1.0 to 1.4. The rate is 16,000 divided by the cycles from
+       the acceptance of the first beat to the sending of the last result,
+       both included. The run is made once with one texture and once with 16
+       textures of 16x16 texels sampled at equal coordinates.
+   * - AXI read-data utilisation
+     - R channel busy at least 85% of cycles
+     - 2,000 warps of SAMPLE on a 4096x4096 RGBA8 texture with a full mip
+       chain, MIP_LINEAR, linear filters and max_aniso 1. Quads are in raster
+       order, 256 quads to a row, with a pixel step of ``2^1.5`` texels of
+       level 0 on both axes, so every lane blends levels 1 and 2 at fraction
+       128. Busy cycles are those with ``m_axi_rvalid`` and ``m_axi_rready``
+       both high, counted from the first R beat to the last.
+   * - Filtering accuracy
+     - one code for UNORM8 channels, 2 ULP for FP16 channels
+     - See below.
+   * - ECC recovery
+     - zero wrong results, each affected warp done within 600 cycles
+     - See below.
+
+Accuracy is a bound on the model's arithmetic against the float64 equations,
+and the RTL must match the model bit for bit on every result. The float64 path
+takes the model's discrete choices (faces, texel indices, border and corner
+texels, alpha and beta, levels and fraction, N and probe positions) and the
+decoded 8-bit BC palette values, and evaluates the rest in float64: exact
+texel values (the UNORM quotient, the sRGB function, FP16 and FP32 values),
+the weights ``(256 - alpha) / 256`` and so on, the products and sums, the blend
+with ``frac / 256``, the average with an exact ``1 / N`` and the corner average
+with an exact one third. The test covers every format with and without sRGB
+where allowed, every N from 1 to 16, every mip and address mode, and cube
+seams and corners, with random texel data and finite FP16 and FP32 texels.
+For every channel of every OK lane, with h the result decoded from FP16 and f
+the float64 value:
+
+* channels of RGBA8 without sRGB, the alpha of RGBA8, and every channel of BC1
+  to BC5 without sRGB must have ``|h - f| <= 1/255``,
+* channels of RG16F and RGBA16F must have ``|h - f| <= 2 * ulp(f)``, where
+  ``ulp(f) = 2^(max(floor(log2 |f|), -14) - 10)`` and ``ulp(0) = 2^-24``,
+* every other channel (RGB10A2, R32F and sRGB colour channels) is held to the
+  same 2-ULP rule.
+
+For ECC recovery the testbench injects errors into data-store words as they
+are read, independently for every 64-bit word read: a single-bit error with
+probability 1/1,000 and a double-bit error with probability 1/10,000. Every
+result must equal the model's result without injection. The 600-cycle limit
+is checked for isolated warps, which the shader sends one at a time, each only
+after the previous warp's last result: at least 2,000 such warps, half of them
+on resident lines and half on lines that must be filled, plus directed cases
+that inject a double-bit error into the first read of a line that was just
+filled for the same warp. An affected warp is one in which a double-bit error
+was detected, and its time runs from the acceptance of its beat 0 to the
+sending of its beat 7 result. The same injection is also run with all 32 warp
+slots in use. There a warp also waits for the warps ahead of it, so the test
+reports the largest time from a detection to the last result of the affected
+warp, and does not check it against 600 cycles.

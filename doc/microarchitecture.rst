@@ -1,0 +1,178 @@
+==================
+Microarchitecture
+==================
+
+Abbeyleix-TMU is one in-order pipeline with a decoupled texel cache. Every
+quad goes from the front end through descriptor lookup, the cube front, LOD
+and addressing into the tag stage, which can run up to 512 sub-passes ahead of
+the data store. Decode, filter and result return follow the data store. The
+fill engine, micro-TLB, fault manager and registers hang off that spine. The
+whole block runs on one clock at 320 MHz, and a stage holds about two 32-bit
+adds or one 16x16 multiply.
+
+::
+
+   request ─► FE ─► DSC ─► CUBE ─► LOD ─► ADDR ─► TAG ═► footprint FIFO ═► DATA ─► DEC ─► FLT ─► RET ─► result
+   credits    ▲      │                             │ miss                    ▲ fill                │  credits
+              │      │ descriptor fetch            ▼                         │                     │ fault
+              │      └───────────────────────► MISS ─► AXI AR ... AXI R ─────┘                     ▼
+              │                                  │ translate                                     FAULT
+              │                                UTLB ◄─► MMU port                                   │
+              └──────────────────────────── replay and cancel ◄────────────────────────────────────┘
+                               REGS (APB, irq) controls and observes every unit
+
+The interface specification defines everything seen at the ports. This
+document explains how the units get there.
+
+Units
+=====
+
+The front end (``abt_fe``) takes one beat per clock into the request RAM, 32
+warp slots of eight beats, and issues one quad per clock. Each slot has a
+next-beat pointer and a hold bit, and issue picks the oldest slot that is not
+held, whose next beat has arrived and that has no older slot with the same
+shader warp id. The front end also returns request credits, counts each
+warp's quads in flight, and carries out replay and cancel.
+
+The descriptor and sampler cache (``abt_dsc``) holds 64 descriptors and 64
+samplers, with a level table per descriptor (the offset of each level and the
+layer stride, in 128-byte units). A miss fetches over AXI while the quad
+waits, validates the entry and computes the level table. Entries are pinned
+from lookup until the quad's result leaves the filter, and each entry carries
+parity. A failed fetch or validation stays in the cache as a failed entry, so
+the next quad with that index fails at once.
+
+The cube front (``abt_cube``) runs for every quad but only changes cube
+views. It picks each lane's face, takes the reciprocal of the major axis from
+a 128-entry table with two Newton steps, and forms face coordinates and
+face-space derivatives. After it, LOD sees the same kind of input for every
+view.
+
+The LOD unit (``abt_lod``) works per lane in the log domain. A 128-entry
+mantissa table gives log2 in Q8.8, so rho, the anisotropy, the probe count N
+and lambda are all adds, compares and small tables. Bias, clamp and the mip
+mode give each lane its own level, fraction and N.
+
+Addressing (``abt_addr``) turns a quad into passes, one probe at one level for
+all four lanes. For each pass it computes every lane's probe position, the
+texel coordinates with 8 sub-texel bits, the address mode per axis, the layer
+or cube face, the seam and corner mapping, and the line address and bank of
+each texel. It then splits the pass into sub-passes so that no sub-pass needs
+two lines from one tag bank or two words from one data bank.
+
+The micro-TLB (``abt_utlb``) holds 32 translations of 4 KiB or 64 KiB pages,
+keeps eight walks outstanding on the MMU port and merges misses to one page.
+
+The tag stage (``abt_tag``) looks up the lines of each sub-pass, allocates
+misses, takes a reference on every line it uses and writes one footprint FIFO
+entry per sub-pass (``abt_fpfifo``, 512 entries).
+
+The miss table (``abt_miss``) has 128 fill entries and one refetch entry. A
+fill entry translates its line, records the physical address of the slot,
+issues one two-beat AR and writes each R beat straight into the data store.
+
+The data store (``abt_data``) has 8 banks of 256 rows, each row two 64-bit
+words with their own SECDED. It reads the FIFO head entry once every line of
+it is READY or ERROR, corrects single-bit errors and gathers the texels of a
+pass for decode.
+
+Decode (``abt_decode``) turns 16 texels per clock into FP32 RGBA, including
+the sRGB table and BC1 to BC5. The filter (``abt_filter``) substitutes border
+and corner texels, weights and sums the texels, blends the levels, averages the
+probes and rounds once to FP16. Result return (``abt_ret``) sends result
+beats under result credits, retires warps, and hands faults to the fault
+manager (``abt_fault``), which owns the 64-entry fault queue and the 16 park
+slots. The registers (``abt_regs``) hold configuration, counters and ``irq``.
+
+Life of a quad
+==============
+
+Take a SAMPLE quad on a 256x256 RGBA8 texture with a trilinear sampler and a
+lambda of 1.25 on every lane.
+
+1. The front end has stored the beat and issues it when its warp is the
+   oldest ready one. The quad carries a tag of warp slot and beat.
+2. The descriptor and sampler hit in the cache, and the entries are pinned.
+3. The cube front passes the quad through unchanged, apart from forming the
+   quad differences.
+4. LOD finds N = 1, level 1 and a fraction of 64 for every lane, so the quad
+   needs two passes, level 1 then level 2.
+5. Addressing computes each lane's 2x2 footprint on level 1. All 16 texels
+   fall into two lines in different tag banks and read without a bank clash,
+   so the pass is one sub-pass. Level 2 gives the second.
+6. The tag stage finds one line READY and one missing. It allocates a way for
+   the missing line, marks it PENDING, starts a fill and writes both FIFO
+   entries with a reference on every line.
+7. The fill translates through the micro-TLB, issues its AR and writes the two
+   R beats into the data store about 265 cycles later. The line becomes READY.
+8. Meanwhile the tag stage has gone on with later quads. When the quad's first
+   entry reaches the FIFO head and its lines are READY, the data store reads
+   one word per bank, checks ECC, and passes 16 texels to decode. The entry
+   retires and drops its references.
+9. The filter computes the bilinear value of each pass, blends the two with
+   weights 192/256 and 64/256, and rounds to FP16.
+10. Result return sends the beat when it holds a result credit. After beat 7
+    of the warp it frees the slot and pulses ``req_credit``.
+
+A quad that needs no texels (empty mask, an error found at the descriptor, or
+a cancelled beat) still travels as one null pass, so results stay in order
+without any reordering buffer.
+
+The texel cache
+===============
+
+A line is 128 bytes, one tile of one level, and a data store row in each of
+the 8 banks. The bank of a 32-bit texel is {y[1:0], x[2]}, so any 4x4 window
+reads in one cycle whatever its alignment, which covers rotated and mildly
+minified bilinear quads. Tags sit in 4 banks chosen by the tile's row and
+column parity, and each tag bank has 4 sets of 16 ways. The set is a hash of
+the line's full virtual address, so equal-sized textures sampled at the same
+coordinates spread over the sets.
+
+Tags are decoupled from data. The tag stage runs ahead by up to 512 FIFO
+entries, which covers the roughly 265 cycles of a fill at one sub-pass per
+clock. A line is INVALID, PENDING, READY or ERROR, and its reference count
+counts the FIFO entries that still need it. A line with references is never a
+victim, so data that a queued entry will read cannot be overwritten. Sixteen
+ways keep a set from locking up under the 115 or so lines that are pending or
+waiting at full fill rate. If it does lock, only the tag stage and what is
+above it stop.
+
+The fill channel carries 64 bytes per clock. With 256 cycles of memory latency
+that needs about 128 lines in flight, which is why the miss table has 128 fill
+entries and the refetch entry is extra. R beats of different IDs interleave and
+bursts finish in any order, but the beat order within a burst is fixed, so
+each beat is written to its slot as it arrives and no reassembly buffer is
+needed.
+
+Error paths
+===========
+
+Data-store words carry SECDED per 64 bits. A single-bit error is corrected on
+the way out. A double-bit error, or a bad line state found at the FIFO head,
+makes the data store rewind to the failing entry while the refetch entry reads
+the line again into the same slot, using the physical address recorded when
+the slot's fill issued. The refetch has priority on the AR channel, so a warp
+whose line was resident finishes in about 45 + 270 + 7 cycles. The worst case,
+a line filled for the warp and then read with a double-bit error, is about 587
+cycles, close to the 600-cycle limit, so the hit path must stay near 45
+cycles. After two refetches that still fail, the quad returns DATA_ERROR.
+
+Every FIFO entry's line slots and quad tag also live in a side array of two
+SECDED copies. When a payload word is lost, the side array still releases the
+lines and names the quad, and the error waits for the quad's last entry so that
+exactly one DATA_ERROR result goes out. Reference counts and miss entries carry
+SECDED too, because a wrong count could evict a line in use and a wrong slot
+could write a fill over another line.
+
+A bus error on a fill makes the line ERROR, and every quad holding it returns
+BUS_ERROR. A later lookup treats the ERROR line as a miss, so a transient error
+heals on the next use. A translation fault also makes the line ERROR, but the
+quad's warp is parked at result return. The front end sets the warp's pointer
+back to the faulted beat and holds it, and beats already in flight behind it
+are dropped. Software then replays or cancels the warp. Parked warps keep
+their slots, so with 16 parked the other 16 slots keep sampling.
+
+Descriptor problems are found before any texel is read. The quad goes on as a
+null pass with DESC_ERROR. Parity errors in descriptor entries refetch the
+entry while the quad waits, and tag and TLB parity errors simply force a miss.

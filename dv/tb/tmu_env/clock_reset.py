@@ -1,0 +1,52 @@
+"""Clock and synchronous reset."""
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+
+CLOCK_PERIOD_NS = 3.125
+
+
+async def start_clock(dut):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+    await RisingEdge(dut.clk)
+
+
+async def reset(dut, cycles=8):
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, cycles)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
+class CycleCounter:
+    """Counts clock edges so that every agent can stamp its events."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.now = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.now += 1
+
+
+class Watchdog:
+    """Fails the test when no result has been seen for too many cycles."""
+
+    def __init__(self, dut, limit):
+        self.dut = dut
+        self.limit = limit
+        self.idle = 0
+        self.armed = True
+
+    def kick(self):
+        self.idle = 0
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.armed:
+                self.idle += 1
+                assert self.idle < self.limit, f"watchdog: no progress for {self.limit} cycles"

@@ -1,0 +1,160 @@
+"""L2 model: cocotbext-axi memory behind a read responder with latency, reordering and errors.
+
+AxiRam answers its bursts in order, so the responder that holds bursts for their
+latency, returns them out of order and interleaves beats of different IDs is ours.
+The bytes live in the same SparseMemory that AxiRam uses.
+"""
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi.memory import Memory
+
+BEAT_BYTES = 64
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+
+@dataclass
+class Burst:
+    arid: int
+    addr: int
+    beats: int
+    size: int
+    ready_cycle: int
+    sent: int = 0
+    resp: int = RESP_OKAY
+
+
+class L2Memory(Memory):
+    """AXI4 read slave on the m_axi_* ports of the TMU."""
+
+    def __init__(self, dut, clock, latency=20, jitter=0, seed=3, interleave=True, arready_chance=1.0):
+        super().__init__(size=2**40)
+        self.dut = dut
+        self.clock = clock
+        self.latency = latency
+        self.jitter = jitter
+        self.interleave = interleave
+        self.arready_chance = arready_chance
+        self.rng = random.Random(seed)
+        self.pending = []
+        self.error_ranges = []
+        self.ar_log = []
+        self.outstanding = 0
+        self.max_outstanding = 0
+        self.r_beats = 0
+        self.cycles = 0
+        self.protocol_errors = []
+        dut.m_axi_arready.value = 0
+        dut.m_axi_rvalid.value = 0
+        dut.m_axi_rid.value = 0
+        dut.m_axi_rdata.value = 0
+        dut.m_axi_rresp.value = 0
+        dut.m_axi_rlast.value = 0
+        cocotb.start_soon(self._ar())
+        cocotb.start_soon(self._r())
+
+    def reset(self):
+        self.pending.clear()
+        self.outstanding = 0
+
+    def add_error(self, base, size, resp=RESP_SLVERR):
+        self.error_ranges.append((base, base + size, resp))
+
+    def clear_errors(self):
+        self.error_ranges.clear()
+
+    def _resp_for(self, addr):
+        for low, high, resp in self.error_ranges:
+            if low <= addr < high:
+                return resp
+        return RESP_OKAY
+
+    async def _ar(self):
+        # Values read just after the edge are the ones the edge sampled
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            in_reset = dut.rst_n.value != 1
+            if in_reset:
+                self.pending.clear()
+                self.outstanding = 0
+            if not in_reset and dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
+                self._accept_ar()
+            ready = 0 if in_reset else int(self.rng.random() < self.arready_chance)
+            dut.m_axi_arready.value = ready
+
+    def _accept_ar(self):
+        dut = self.dut
+        arid = int(dut.m_axi_arid.value)
+        addr = int(dut.m_axi_araddr.value)
+        beats = int(dut.m_axi_arlen.value) + 1
+        size = 1 << int(dut.m_axi_arsize.value)
+        burst = int(dut.m_axi_arburst.value)
+        if burst != 1 or size != BEAT_BYTES:
+            self.protocol_errors.append(f"AR id {arid:#x} burst {burst} size {size}")
+        if addr % size:
+            self.protocol_errors.append(f"AR id {arid:#x} address {addr:#x} not aligned")
+        delay = self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
+        self.pending.append(Burst(arid, addr, beats, size, self.clock.now + delay, resp=self._resp_for(addr)))
+        self.ar_log.append((self.clock.now, arid, addr, beats))
+        self.outstanding += 1
+        self.max_outstanding = max(self.max_outstanding, self.outstanding)
+
+    def _eligible(self):
+        # Bursts of one ID complete in order, bursts of different IDs in any order
+        now = self.clock.now
+        eligible = []
+        seen = set()
+        for burst in self.pending:
+            if burst.arid in seen:
+                continue
+            seen.add(burst.arid)
+            if burst.ready_cycle <= now:
+                eligible.append(burst)
+        return eligible
+
+    async def _r(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            in_reset = dut.rst_n.value != 1
+            if in_reset:
+                current = None
+                self._drive_idle()
+                continue
+            self.cycles += 1
+            if dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1:
+                self.r_beats += 1
+                current.sent += 1
+                if current.sent == current.beats:
+                    self.pending.remove(current)
+                    self.outstanding -= 1
+                    current = None
+                elif self.interleave:
+                    current = None
+            if current is None:
+                eligible = self._eligible()
+                if eligible:
+                    current = self.rng.choice(eligible) if self.interleave else eligible[0]
+            if current is None:
+                self._drive_idle()
+            else:
+                self._drive_beat(current)
+
+    def _drive_idle(self):
+        self.dut.m_axi_rvalid.value = 0
+
+    def _drive_beat(self, burst):
+        addr = burst.addr + burst.sent * burst.size
+        data = self.read(addr, burst.size)
+        dut = self.dut
+        dut.m_axi_rvalid.value = 1
+        dut.m_axi_rid.value = burst.arid
+        dut.m_axi_rdata.value = int.from_bytes(bytes(data), "little")
+        dut.m_axi_rresp.value = burst.resp
+        dut.m_axi_rlast.value = 1 if burst.sent + 1 == burst.beats else 0

@@ -1,0 +1,195 @@
+"""Shader side: request driver with credits and result monitor with credits."""
+import random
+import struct
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+LANES = 4
+
+
+def f32_bits(value):
+    if isinstance(value, int):
+        return value & 0xFFFFFFFF
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+@dataclass
+class Beat:
+    warp_id: int
+    beat: int
+    op: int
+    desc_index: int
+    samp_index: int
+    lane_mask: int
+    s: list
+    t: list
+    r: list = field(default_factory=lambda: [0.0] * LANES)
+    lod: list = field(default_factory=lambda: [0.0] * LANES)
+    grad: list = field(default_factory=lambda: [[0.0] * 6 for _ in range(LANES)])
+    accepted_cycle: int = -1
+
+
+@dataclass
+class Result:
+    warp_id: int
+    beat: int
+    lane_mask: int
+    status: int
+    data: int
+    cycle: int
+
+
+def pack_lanes(values):
+    word = 0
+    for lane, value in enumerate(values):
+        word |= f32_bits(value) << (32 * lane)
+    return word
+
+
+def pack_grads(grads):
+    word = 0
+    for lane in range(LANES):
+        for component in range(6):
+            word |= f32_bits(grads[lane][component]) << (192 * lane + 32 * component)
+    return word
+
+
+class ShaderDriver:
+    """Sends warps of eight beats, spending one request credit per warp."""
+
+    def __init__(self, dut, clock, pause_chance=0.0, seed=1):
+        self.dut = dut
+        self.clock = clock
+        self.credits = 0
+        self.credit_pulses = 0
+        self.pause_chance = pause_chance
+        self.rng = random.Random(seed)
+        self.queue = []
+        self.sent = []
+        self.idle_drive()
+        cocotb.start_soon(self._count_credits())
+        cocotb.start_soon(self._drive())
+
+    def idle_drive(self):
+        dut = self.dut
+        dut.req_valid.value = 0
+        dut.req_warp_id.value = 0
+        dut.req_beat.value = 0
+        dut.req_op.value = 0
+        dut.req_desc_index.value = 0
+        dut.req_samp_index.value = 0
+        dut.req_lane_mask.value = 0
+        dut.req_coord_s.value = 0
+        dut.req_coord_t.value = 0
+        dut.req_coord_r.value = 0
+        dut.req_lod.value = 0
+        dut.req_grad.value = 0
+
+    def reset(self):
+        self.credits = 0
+        self.queue.clear()
+
+    def send_warp(self, beats):
+        assert len(beats) == 8
+        self.queue.append(list(beats))
+
+    @property
+    def busy(self):
+        return bool(self.queue)
+
+    async def _count_credits(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.dut.rst_n.value == 1 and self.dut.req_credit.value == 1:
+                self.credits += 1
+                self.credit_pulses += 1
+
+    async def _drive(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.idle_drive()
+            if self.dut.rst_n.value != 1 or not self.queue:
+                continue
+            warp = self.queue[0]
+            position = 8 - len(warp)
+            if position == 0 and self.credits == 0:
+                continue
+            if self.pause_chance and self.rng.random() < self.pause_chance:
+                continue
+            beat = warp.pop(0)
+            if position == 0:
+                self.credits -= 1
+            self._apply(beat)
+            beat.accepted_cycle = self.clock.now
+            self.sent.append(beat)
+            if not warp:
+                self.queue.pop(0)
+
+    def _apply(self, beat):
+        dut = self.dut
+        dut.req_valid.value = 1
+        dut.req_warp_id.value = beat.warp_id
+        dut.req_beat.value = beat.beat
+        dut.req_op.value = beat.op
+        dut.req_desc_index.value = beat.desc_index
+        dut.req_samp_index.value = beat.samp_index
+        dut.req_lane_mask.value = beat.lane_mask
+        dut.req_coord_s.value = pack_lanes(beat.s)
+        dut.req_coord_t.value = pack_lanes(beat.t)
+        dut.req_coord_r.value = pack_lanes(beat.r)
+        dut.req_lod.value = pack_lanes(beat.lod)
+        dut.req_grad.value = pack_grads(beat.grad)
+
+
+class ResultMonitor:
+    """Collects result beats and returns result credits at a chosen rate."""
+
+    def __init__(self, dut, clock, buffer_depth=16, credit_chance=1.0, seed=2):
+        self.dut = dut
+        self.clock = clock
+        self.buffer_depth = buffer_depth
+        self.credit_chance = credit_chance
+        self.rng = random.Random(seed)
+        self.results = []
+        self.listeners = []
+        self.owed = 0
+        self.advertise = 0
+        dut.res_credit.value = 0
+        cocotb.start_soon(self._collect())
+        cocotb.start_soon(self._credit())
+
+    def reset(self):
+        self.owed = 0
+        self.advertise = self.buffer_depth
+
+    async def _collect(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.dut.rst_n.value == 1 and self.dut.res_valid.value == 1:
+                result = Result(
+                    warp_id=int(self.dut.res_warp_id.value),
+                    beat=int(self.dut.res_beat.value),
+                    lane_mask=int(self.dut.res_lane_mask.value),
+                    status=int(self.dut.res_status.value),
+                    data=int(self.dut.res_data.value),
+                    cycle=self.clock.now,
+                )
+                self.results.append(result)
+                self.owed += 1
+                for listener in self.listeners:
+                    listener(result)
+
+    async def _credit(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            pulse = 0
+            if self.dut.rst_n.value == 1:
+                if self.advertise:
+                    self.advertise -= 1
+                    pulse = 1
+                elif self.owed and self.rng.random() < self.credit_chance:
+                    self.owed -= 1
+                    pulse = 1
+            self.dut.res_credit.value = pulse
