@@ -591,7 +591,9 @@ WC (any write clears the whole register).
 
 Every RW field and every counter resets to zero. Every address not in the table
 is unmapped, including 0x10C + 16k. The performance counters are 32 bits and
-wrap, and the error counters stop at 0xFFFF_FFFF.
+wrap, and the error counters stop at 0xFFFF_FFFF. A write of any value to a WC
+counter clears it, and an event in the cycle of the write is counted after the
+clear, so the counter then reads 1. PERF_CYCLES reads 0 after its write.
 
 CTRL.ENABLE gates quad issue. While it is clear, request beats are still
 accepted into free warp slots and credits are still advertised, but no quad is
@@ -717,14 +719,30 @@ error was in the request RAM. The descriptor PA is ``DESC_BASE + 32 * index``
 and the sampler PA is ``SAMP_BASE + 16 * index``, both at the time of the
 fetch.
 
-A record is made for every result beat whose status is not OK, in the cycle in
-which that result is sent, with one exception. The beats of a cancelled warp
-that return XLATE_FAULT make no record, because their fault was recorded when
-the warp was parked. Parking a warp makes one record (TYPE FAULT_XLATE, STATUS
-XLATE_FAULT, PARKED 1) in the cycle in which the faulted beat reaches result
-return, and no result is sent for that beat then. When a quad has more than one
-failing line, the record names the first failing line of its status kind in
-pass order, and within a pass in texel order.
+A record is made by the unit that finds the error, in the cycle it finds it,
+not when the result is sent:
+
+* A quad rejected by the descriptor cache (types 0 to 4, and a reserved op)
+  makes one record with its WARP_SLOT, BEAT, WARP_ID and DESC_INDEX.
+* A line fill that ends with SLVERR or DECERR makes one FAULT_LINE_BUS record
+  when its second beat arrives, however many quads use the line. WARP_SLOT,
+  BEAT, WARP_ID and DESC_INDEX are zero, because a fill belongs to a line and
+  not to one quad. Every quad that uses the line returns BUS_ERROR. A later fill
+  of the same line makes a record of its own.
+* A translation fault makes one FAULT_XLATE record when the faulted beat
+  reaches result return. PARKED is set when the warp was parked, and then no
+  result is sent for that beat. When no park slot was free, PARKED is clear and
+  the beat returns XLATE_FAULT. The beats of a cancelled warp that return
+  XLATE_FAULT make no record, because their fault was recorded when the warp
+  was parked. Beats of a parked warp that were already in flight are dropped
+  and make no record.
+* An uncorrectable error makes one FAULT_DATA record for the quad that returns
+  DATA_ERROR, with the quad's identity.
+
+The records of one unit enter the queue in the order in which that unit found
+the errors. Records from different units are not ordered against each other or
+against the results. When several arrive in one cycle they enter in the order
+translation fault, request RAM, descriptor cache, fill engine, data store.
 
 Park slots
 ----------
@@ -1042,7 +1060,8 @@ Floating-point conventions
 Every floating-point operation below is a single IEEE binary32 add, subtract or
 multiply, rounded to nearest even (RNE), with no fused operations. Denormal
 operands are read as zero of the same sign, and a denormal result is replaced by
-zero of the same sign (FTZ). A NaN result is the quiet NaN ``0x7FC0_0000``. A
+zero of the same sign (FTZ). Tininess is detected after rounding, so a result
+that rounds up to the smallest normal number is kept. A NaN result is the quiet NaN ``0x7FC0_0000``. A
 multiplication by 0.5 or by a power of two from a table is such an operation
 too, so it can flush to zero. In the pseudo-code, ``+``, ``-`` and ``*`` on
 FP32 values mean these operations, evaluated in the order written with
@@ -1249,7 +1268,12 @@ probe is at (s, t).
 
 The hardware runs a quad as passes. With Nq the largest N of the quad's active
 lanes, the quad has a fine pass for every i from 1 to Nq, and a coarse pass for
-each i as well when any active lane has blend set. Lane l takes part in the
+each i as well when any active lane has blend set. The passes run in probe
+order, and the coarse pass of probe i follows its fine pass (fine 1, coarse 1,
+fine 2, coarse 2 and so on). Within a pass the texels are ordered by lane, and
+within a lane as T00, T10, T01, T11. Every texel of a linear footprint is looked
+up and read, even when its weight is zero, so a fault or bus error on the line
+of a zero-weight texel still sets the quad's status. Lane l takes part in the
 passes of probe i only when ``i <= N_l``, and in the coarse ones only when its
 own blend is set. Each lane uses its own level, fraction and probes. The pass
 structure does not change any value, and the model can compute each lane on its
@@ -1559,8 +1583,8 @@ Wherever requests meet on one address or resource, the outcome is:
    * - a park command and beats in flight
      - The command waits until the warp has no beat in flight.
    * - fault records and results
-     - A record enters the queue in the cycle in which its result is sent (or
-       withheld by parking), so records are in result order.
+     - A record enters the queue when its unit finds the error, so records of
+       different units are not in result order.
 
 The order is free, and tests must not depend on it, in these cases: results of
 different warps other than the two rules above, AR order among line fills,
@@ -1573,8 +1597,8 @@ Errors
 
 Every error is detected, and no path delivers data that failed its check. The
 table gives each error's handling, the status of the quads it affects, the
-fault record and the error counter. A record is made per affected result as
-described under the fault queue.
+fault record and the error counter. Records are made as described under the
+fault queue.
 
 .. list-table:: Error handling
    :header-rows: 1

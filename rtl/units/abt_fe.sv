@@ -1,4 +1,8 @@
-// Placeholder until the unit lands
+// Request front end. Accepted beats go into the request RAM under a warp slot,
+// and one quad per clock is issued from the oldest slot whose next beat has
+// arrived and that is neither on hold nor behind an older slot with the same
+// shader warp id. A slot and its request credit come back when the result of
+// beat 7 has been returned.
 module abt_fe
   import abt_pkg::*;
 (
@@ -25,13 +29,375 @@ module abt_fe
     output logic [ERR_COUNTERS-1:0]   err_event,
     output logic [PERF_COUNTERS-1:0]  perf_event
 );
-  assign req_credit = 1'b0;
-  assign quad_out.valid = 1'b0;
-  assign quad_out.data = '0;
-  assign warp.idle = '1;
-  assign fault_out.valid = 1'b0;
-  assign fault_out.data = '0;
-  assign quiet = 1'b1;
-  assign err_event = '0;
-  assign perf_event = '0;
+
+  localparam int unsigned COUNT_W = $clog2(BEATS + 1);
+  localparam int unsigned CREDIT_W = $clog2(WARP_SLOTS + 1);
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned FAULT_DEPTH = 2;
+  localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS - 1);
+  localparam int unsigned GRADIENTS = 6;
+
+  // What the request RAM keeps of a beat
+  typedef struct packed {
+    logic [3:0]               op;
+    logic [DESC_INDEX_W-1:0]  desc_index;
+    logic [SAMP_INDEX_W-1:0]  samp_index;
+    lane_req_t [LANES-1:0]    lane;
+  } beat_data_t;
+
+  localparam int unsigned BEAT_DATA_W = $bits(beat_data_t);
+
+  // Per-slot state
+  logic [WARP_SLOTS-1:0]                        slot_valid;
+  logic [WARP_SLOTS-1:0]                        hold;
+  logic [WARP_SLOTS-1:0]                        cancel;
+  logic [WARP_SLOTS-1:0][COUNT_W-1:0]           accepted;
+  logic [WARP_SLOTS-1:0][COUNT_W-1:0]           pointer;
+  logic [WARP_SLOTS-1:0][COUNT_W-1:0]           inflight;
+  logic [WARP_SLOTS-1:0][WARP_ID_W-1:0]         slot_warp_id;
+  logic [WARP_SLOTS-1:0][BEATS-1:0][LANES-1:0]  slot_mask;
+
+  // Row i holds the slots allocated before slot i, and of those the ones with
+  // the same shader warp id; a retiring slot clears its column
+  logic [WARP_SLOTS-1:0][WARP_SLOTS-1:0]        older;
+  logic [WARP_SLOTS-1:0][WARP_SLOTS-1:0]        same_id;
+
+  logic [WARP_SLOT_W-1:0]                       arriving_slot;
+  logic [CREDIT_W-1:0]                          credit_pending;
+
+  // Beat acceptance
+  beat_data_t             beat_data;
+  logic                   first_beat;
+  logic [WARP_SLOT_W-1:0] free_slot;
+  logic [WARP_SLOT_W-1:0] write_slot;
+
+  always_comb begin
+    beat_data.op = req_op;
+    beat_data.desc_index = req_desc_index;
+    beat_data.samp_index = req_samp_index;
+    for (int lane_index = 0; lane_index < LANES; lane_index++) begin
+      beat_data.lane[lane_index].s = req_coord_s[lane_index*FP32_W +: FP32_W];
+      beat_data.lane[lane_index].t = req_coord_t[lane_index*FP32_W +: FP32_W];
+      beat_data.lane[lane_index].r = req_coord_r[lane_index*FP32_W +: FP32_W];
+      beat_data.lane[lane_index].lod = req_lod[lane_index*FP32_W +: FP32_W];
+      for (int component = 0; component < GRADIENTS; component++) begin
+        beat_data.lane[lane_index].grad[component] =
+            req_grad[(lane_index*GRADIENTS+component)*FP32_W +: FP32_W];
+      end
+    end
+  end
+
+  // The free slot is chosen a cycle ahead to keep the search off the write
+  // path. Beat 0s are at least eight cycles apart, so the choice is never stale.
+  logic [WARP_SLOT_W-1:0] lowest_free;
+
+  always_comb begin
+    lowest_free = '0;
+    for (int slot = WARP_SLOTS - 1; slot >= 0; slot--) begin
+      if (!slot_valid[slot]) begin
+        lowest_free = WARP_SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_slot <= '0;
+    end else begin
+      free_slot <= lowest_free;
+    end
+  end
+
+  assign first_beat = req_valid && (req_beat == '0);
+  assign write_slot = first_beat ? free_slot : arriving_slot;
+
+  // Retirement
+  logic                   retire;
+  logic [WARP_SLOT_W-1:0] retire_slot;
+  logic [WARP_SLOTS-1:0]  retire_mask;
+
+  assign retire = warp.done_valid && !warp.done_dropped && (warp.done_tag.beat == LAST_BEAT);
+  assign retire_slot = warp.done_tag.slot;
+  assign retire_mask = retire ? (WARP_SLOTS'(1) << retire_slot) : '0;
+
+  // Issue selection
+  logic [WARP_SLOTS-1:0]  eligible;
+  logic [WARP_SLOTS-1:0]  oldest;
+  logic [WARP_SLOT_W-1:0] pick_slot;
+  logic [BEAT_W-1:0]      pick_beat;
+  logic                   pick_any;
+  logic                   issue_enable;
+  logic                   bank_blocked;
+  logic                   issue;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic                   stage_valid;
+  logic                   ram_blocked_valid;
+  logic                   ram_blocked_bank;
+
+  for (genvar slot = 0; slot < WARP_SLOTS; slot++) begin : g_pick
+    assign eligible[slot] = slot_valid[slot] && !hold[slot] && (pointer[slot] < accepted[slot])
+                            && (same_id[slot] == '0);
+    assign oldest[slot] = eligible[slot] && ((older[slot] & eligible) == '0);
+  end
+
+  // Exactly one eligible slot is the oldest, so a plain OR encodes it
+  always_comb begin
+    pick_slot = '0;
+    for (int slot = 0; slot < WARP_SLOTS; slot++) begin
+      pick_slot |= oldest[slot] ? WARP_SLOT_W'(slot) : '0;
+    end
+  end
+
+  // Issue needs room in the output FIFO for the quad in the RAM stage too
+  assign pick_any = |eligible;
+  assign pick_beat = pointer[pick_slot][BEAT_W-1:0];
+  assign bank_blocked = ram_blocked_valid && (ram_blocked_bank == pick_beat[0]);
+  assign issue_enable = ctrl.cfg.enable && !ctrl.texel_inval_pending && !ctrl.desc_inval_pending
+                        && (({1'b0, out_count} + (OUT_COUNT_W+1)'(stage_valid)) < (OUT_COUNT_W+1)'(OUT_DEPTH));
+  assign issue = issue_enable && pick_any && !bank_blocked;
+
+  // Slot state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      hold <= '0;
+      cancel <= '0;
+      accepted <= '0;
+      pointer <= '0;
+      inflight <= '0;
+      older <= '0;
+      same_id <= '0;
+      arriving_slot <= '0;
+    end else begin
+      // Beat arrival
+      if (req_valid) begin
+        accepted[write_slot] <= COUNT_W'(req_beat) + 1'b1;
+      end
+      if (first_beat) begin
+        slot_valid[free_slot] <= 1'b1;
+        hold[free_slot] <= 1'b0;
+        cancel[free_slot] <= 1'b0;
+        pointer[free_slot] <= '0;
+        arriving_slot <= free_slot;
+        for (int slot = 0; slot < WARP_SLOTS; slot++) begin
+          older[free_slot][slot] <= slot_valid[slot] && !retire_mask[slot];
+          same_id[free_slot][slot] <= slot_valid[slot] && !retire_mask[slot]
+                                      && (slot_warp_id[slot] == req_warp_id);
+        end
+      end
+
+      // Issue advances the pointer, a hold rewinds it
+      if (issue) begin
+        pointer[pick_slot] <= pointer[pick_slot] + 1'b1;
+      end
+      if (warp.hold_valid) begin
+        hold[warp.hold_slot] <= 1'b1;
+        pointer[warp.hold_slot] <= COUNT_W'(warp.hold_beat);
+      end
+
+      // Commands arrive only for an idle warp
+      if (warp.cmd_valid) begin
+        if (warp.cmd == PARK_CMD_REPLAY) begin
+          hold[warp.cmd_slot] <= 1'b0;
+        end
+        if (warp.cmd == PARK_CMD_CANCEL) begin
+          hold[warp.cmd_slot] <= 1'b0;
+          cancel[warp.cmd_slot] <= 1'b1;
+        end
+      end
+
+      // Beats in flight
+      for (int slot = 0; slot < WARP_SLOTS; slot++) begin
+        inflight[slot] <= inflight[slot]
+                          + COUNT_W'(issue && (pick_slot == WARP_SLOT_W'(slot)))
+                          - COUNT_W'(warp.done_valid && (warp.done_tag.slot == WARP_SLOT_W'(slot)));
+      end
+
+      // Retirement frees the slot and every ordering bit it set
+      if (retire) begin
+        slot_valid[retire_slot] <= 1'b0;
+        for (int slot = 0; slot < WARP_SLOTS; slot++) begin
+          older[slot][retire_slot] <= 1'b0;
+          same_id[slot][retire_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_beat) begin
+      slot_warp_id[free_slot] <= req_warp_id;
+    end
+    if (req_valid) begin
+      slot_mask[write_slot][req_beat] <= req_lane_mask;
+    end
+  end
+
+  // Request credits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_pending <= CREDIT_W'(WARP_SLOTS);
+      req_credit <= 1'b0;
+    end else begin
+      req_credit <= (credit_pending != '0);
+      credit_pending <= credit_pending + CREDIT_W'(retire) - CREDIT_W'(credit_pending != '0);
+    end
+  end
+
+  // Request RAM
+  logic [BEAT_DATA_W-1:0] ram_read_data;
+  logic                   ram_single_error;
+  logic                   ram_double_error;
+
+  abt_fe_reqram #(
+      .DATA_W(BEAT_DATA_W)
+  ) u_reqram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_valid(req_valid),
+      .write_slot(write_slot),
+      .write_beat(req_beat),
+      .write_data(beat_data),
+      .blocked_valid(ram_blocked_valid),
+      .blocked_bank(ram_blocked_bank),
+      .read_valid(issue),
+      .read_slot(pick_slot),
+      .read_beat(pick_beat),
+      .read_data(ram_read_data),
+      .read_single_error(ram_single_error),
+      .read_double_error(ram_double_error)
+  );
+
+  // RAM stage
+  quad_id_t stage_id;
+  logic     stage_cancel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      stage_id.tag.slot <= pick_slot;
+      stage_id.tag.beat <= pick_beat;
+      stage_id.warp_id <= slot_warp_id[pick_slot];
+      stage_id.lane_mask <= slot_mask[pick_slot][pick_beat];
+      stage_cancel <= cancel[pick_slot];
+    end
+  end
+
+  // Quad build
+  // A corrected single-bit error needs no action, the decoder has fixed it
+  beat_data_t stage_data;
+  quad_req_t  stage_quad;
+  logic       stage_data_error;
+  logic       stage_empty;
+
+  assign stage_data = beat_data_t'(ram_read_data);
+  assign stage_empty = (stage_id.lane_mask == '0);
+  assign stage_data_error = stage_valid && !stage_cancel && !stage_empty && ram_double_error;
+
+  always_comb begin
+    stage_quad.id = stage_id;
+    stage_quad.op = op_e'(stage_data.op);
+    stage_quad.desc_index = stage_data.desc_index;
+    stage_quad.samp_index = stage_data.samp_index;
+    stage_quad.lane = stage_data.lane;
+    stage_quad.null_quad = 1'b0;
+    stage_quad.status = STATUS_OK;
+    if (stage_cancel || stage_empty || ram_double_error) begin
+      stage_quad.op = OP_SAMPLE;
+      stage_quad.desc_index = '0;
+      stage_quad.samp_index = '0;
+      stage_quad.lane = '0;
+      stage_quad.null_quad = 1'b1;
+      if (stage_cancel) begin
+        stage_quad.status = STATUS_XLATE_FAULT;
+      end else if (!stage_empty) begin
+        stage_quad.status = STATUS_DATA_ERROR;
+      end
+    end
+  end
+
+  // Output FIFO; issue reserves its entry, so the push always finds room
+  logic out_in_ready;
+
+  abt_fifo #(
+      .payload_t(quad_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stage_valid),
+      .in_ready(out_in_ready),
+      .in_data(stage_quad),
+      .out_valid(quad_out.valid),
+      .out_ready(quad_out.ready),
+      .out_data(quad_out.data),
+      .count(out_count)
+  );
+
+  // Fault records of the request RAM; a record that finds the FIFO full is
+  // dropped because records are advisory and the result still says DATA_ERROR
+  fault_rec_t                 data_record;
+  logic                       fault_in_ready;
+  logic [FAULT_COUNT_W-1:0]   fault_count;
+
+  always_comb begin
+    data_record = '0;
+    data_record.kind = FAULT_DATA;
+    data_record.id = stage_id;
+    data_record.status = STATUS_DATA_ERROR;
+  end
+
+  abt_fifo #(
+      .payload_t(fault_rec_t),
+      .DEPTH(FAULT_DEPTH)
+  ) u_fault_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stage_data_error),
+      .in_ready(fault_in_ready),
+      .in_data(data_record),
+      .out_valid(fault_out.valid),
+      .out_ready(fault_out.ready),
+      .out_data(fault_out.data),
+      .count(fault_count)
+  );
+
+  // Status and events
+  logic [WARP_SLOTS-1:0] busy;
+
+  for (genvar slot = 0; slot < WARP_SLOTS; slot++) begin : g_idle
+    assign busy[slot] = (inflight[slot] != '0);
+  end
+
+  assign warp.idle = ~busy;
+  assign ctrl.warps_idle = (slot_valid == '0);
+  assign quiet = (busy == '0) && !issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_event <= '0;
+      perf_event <= '0;
+    end else begin
+      err_event <= '0;
+      err_event[CNT_REQ_DBE] <= stage_data_error;
+      perf_event <= '0;
+      perf_event[PERF_QUADS] <= warp.done_valid && !warp.done_dropped;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Single-bit errors are corrected silently and the fill levels are only seen by the checker
+  logic unused;
+  assign unused = ram_single_error ^ out_in_ready ^ fault_in_ready ^ (^fault_count);
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

@@ -1,0 +1,38 @@
+# Front end, result return, fault manager and register bench: make -C dv/unit/ctrl
+REPO := $(abspath $(CURDIR)/../../..)
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = abt_ctrl_tb
+COCOTB_TEST_MODULES = test_fe,test_regs,test_retfault
+COCOTB_RANDOM_SEED ?= 20261220
+export COCOTB_RANDOM_SEED
+
+VERILOG_SOURCES = \
+	$(REPO)/rtl/abt_pkg.sv \
+	$(REPO)/rtl/lib/abt_secded_pkg.sv \
+	$(REPO)/rtl/if/abt_stream_if.sv \
+	$(REPO)/rtl/if/abt_warp_if.sv \
+	$(REPO)/rtl/if/abt_ctrl_if.sv \
+	$(REPO)/rtl/if/abt_faultq_if.sv \
+	$(REPO)/rtl/lib/abt_secded_enc.sv \
+	$(REPO)/rtl/lib/abt_secded_dec.sv \
+	$(REPO)/rtl/lib/abt_ram_1p.sv \
+	$(REPO)/rtl/lib/abt_ram_1r1w.sv \
+	$(REPO)/rtl/lib/abt_fifo.sv \
+	$(REPO)/rtl/lib/abt_skid.sv \
+	$(REPO)/rtl/units/abt_fe_reqram.sv \
+	$(REPO)/rtl/units/abt_fe.sv \
+	$(REPO)/rtl/units/abt_regs.sv \
+	$(REPO)/rtl/units/abt_ret.sv \
+	$(REPO)/rtl/units/abt_fault.sv \
+	$(REPO)/rtl/chk/abt_fe_chk.sv \
+	$(REPO)/rtl/chk/abt_regs_chk.sv \
+	$(REPO)/rtl/chk/abt_ret_chk.sv \
+	$(REPO)/rtl/chk/abt_fault_chk.sv \
+	$(CURDIR)/abt_ctrl_tb.sv
+
+EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --public-flat-rw
+SIM_BUILD ?= $(REPO)/build/unit/ctrl
+
+COCOTB_CONFIG := $(shell command -v cocotb-config 2>/dev/null || echo $(REPO)/build/venv/bin/cocotb-config)
+include $(shell $(COCOTB_CONFIG) --makefiles)/Makefile.sim
