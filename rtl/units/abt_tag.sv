@@ -1,4 +1,9 @@
-// Placeholder until the unit lands
+// Tag stage of the texel cache. Each sub-pass is compared against its four tag
+// banks in a first stage and resolved in a second, where hits take a reference
+// and misses allocate a victim through the miss table, one per clock. Once every
+// line has a slot the stage writes one footprint FIFO entry, and it stalls on a
+// fully locked set or a busy miss table. The set index is the XOR fold of the
+// 41-bit line address into two bits.
 module abt_tag
   import abt_pkg::*;
 (
@@ -11,16 +16,293 @@ module abt_tag
     output logic [ERR_COUNTERS-1:0]  err_event,
     output logic [PERF_COUNTERS-1:0] perf_event
 );
-  assign sub_in.ready = 1'b0;
-  assign entry_out.valid = 1'b0;
-  assign entry_out.data = '0;
-  assign line.alloc_valid = 1'b0;
-  assign line.alloc_slot = '0;
-  assign line.alloc_line_va = '0;
-  assign line.head_state = '{default: LINE_INVALID};
-  assign line.head_state_bad = '0;
-  assign line.head_xlate = '0;
-  assign line.head_line_va = '0;
-  assign err_event = '0;
-  assign perf_event = '0;
+  localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
+
+  function automatic logic [TAG_SET_W-1:0] set_hash(input logic [LINE_VA_W-1:0] line_va);
+    logic [TAG_SET_W-1:0] folded;
+    folded = '0;
+    for (int bit_index = 0; bit_index < LINE_VA_W; bit_index += TAG_SET_W) begin
+      folded ^= TAG_SET_W'(line_va >> bit_index);
+    end
+    return folded;
+  endfunction
+
+  // Compare stage
+  logic                                 compare_valid_q;
+  subpass_t                             compare_sub_q;
+  logic [TAG_BANKS-1:0][TAG_SET_W-1:0]  compare_set_q;
+  logic                                 compare_move;
+  logic                                 compare_ready;
+
+  // Lookup stage
+  logic                                 lookup_valid_q;
+  subpass_t                             lookup_sub_q;
+  logic [TAG_BANKS-1:0][TAG_SET_W-1:0]  lookup_set_q;
+  logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   lookup_match_q;
+  logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   lookup_tag_bad_q;
+  logic [TAG_BANKS-1:0]                 resolved_q;
+  logic [TAG_BANKS-1:0][TAG_WAY_W-1:0]  way_q;
+  logic                                 lookup_done;
+  logic                                 lookup_advance;
+
+  // Allocation request
+  logic                                 alloc_valid_q;
+  logic [TAG_BANK_W-1:0]                alloc_bank_q;
+  logic [TAG_SET_W-1:0]                 alloc_set_q;
+  logic [TAG_WAY_W-1:0]                 alloc_way_q;
+  logic [LINE_VA_W-1:0]                 alloc_va_q;
+  logic                                 alloc_accept;
+  logic                                 alloc_launch;
+  logic [TAG_BANK_W-1:0]                alloc_launch_bank;
+
+  // Output entry
+  logic                                 out_valid_q;
+  fp_entry_t                            out_entry_q;
+
+  // Bank connections
+  logic [TAG_BANKS-1:0]                 bank_need;
+  logic [TAG_BANKS-1:0]                 bank_lookup;
+  logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   bank_compare_match;
+  logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   bank_compare_tag_bad;
+  logic [TAG_BANKS-1:0]                 bank_hit;
+  logic [TAG_BANKS-1:0][TAG_WAY_W-1:0]  bank_hit_way;
+  logic [TAG_BANKS-1:0]                 bank_parity_error;
+  logic [TAG_BANKS-1:0]                 bank_victim_found;
+  logic [TAG_BANKS-1:0][TAG_WAY_W-1:0]  bank_victim_way;
+  logic [TAG_BANKS-1:0]                 bank_take;
+  logic [TAG_BANKS-1:0]                 bank_alloc_write;
+  logic [TAG_BANKS-1:0]                 bank_update;
+  logic [TAG_BANKS-1:0]                 bank_meta_error;
+  logic [TAG_BANKS-1:0]                 bank_miss;
+
+  // Input skid keeps the ready path to the addressing stage short
+  logic     skid_valid;
+  subpass_t skid_data;
+
+  abt_skid #(
+      .payload_t(subpass_t)
+  ) u_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sub_in.valid),
+      .in_ready(sub_in.ready),
+      .in_data(sub_in.data),
+      .out_valid(skid_valid),
+      .out_ready(compare_ready),
+      .out_data(skid_data)
+  );
+
+  assign compare_move = compare_valid_q && (!lookup_valid_q || lookup_advance);
+  assign compare_ready = !compare_valid_q || compare_move;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compare_valid_q <= 1'b0;
+    end else if (compare_ready) begin
+      compare_valid_q <= skid_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compare_ready && skid_valid) begin
+      compare_sub_q <= skid_data;
+      for (int bank = 0; bank < TAG_BANKS; bank++) begin
+        compare_set_q[bank] <= set_hash(skid_data.line_va[bank]);
+      end
+    end
+  end
+
+  // Lookup stage control
+  always_comb begin
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      bank_need[bank] = lookup_valid_q && lookup_sub_q.line_valid[bank]
+                        && !lookup_sub_q.mark.null_pass && !resolved_q[bank];
+      bank_lookup[bank] = bank_need[bank]
+                          && !(alloc_valid_q && alloc_bank_q == TAG_BANK_W'(bank));
+      bank_take[bank] = bank_lookup[bank] && bank_hit[bank];
+      bank_miss[bank] = bank_lookup[bank] && !bank_hit[bank] && bank_victim_found[bank];
+      bank_alloc_write[bank] = alloc_accept && alloc_bank_q == TAG_BANK_W'(bank);
+    end
+  end
+
+  assign alloc_accept = alloc_valid_q && line.alloc_ready;
+
+  // Next allocation goes out as soon as the request register frees up
+  always_comb begin
+    alloc_launch = 1'b0;
+    alloc_launch_bank = '0;
+    for (int bank = TAG_BANKS - 1; bank >= 0; bank--) begin
+      if (bank_miss[bank]) begin
+        alloc_launch = 1'b1;
+        alloc_launch_bank = TAG_BANK_W'(bank);
+      end
+    end
+    if (alloc_valid_q && !alloc_accept) begin
+      alloc_launch = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+    end else if (alloc_launch) begin
+      alloc_valid_q <= 1'b1;
+    end else if (alloc_accept) begin
+      alloc_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_launch) begin
+      alloc_bank_q <= alloc_launch_bank;
+      alloc_set_q <= lookup_set_q[alloc_launch_bank];
+      alloc_way_q <= bank_victim_way[alloc_launch_bank];
+      alloc_va_q <= lookup_sub_q.line_va[alloc_launch_bank];
+    end
+  end
+
+  assign line.alloc_valid = alloc_valid_q;
+  assign line.alloc_slot = {alloc_bank_q, alloc_set_q, alloc_way_q};
+  assign line.alloc_line_va = alloc_va_q;
+
+  assign lookup_done = &(~bank_need | bank_take | bank_alloc_write);
+  assign lookup_advance = lookup_valid_q && lookup_done && (!out_valid_q || entry_out.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+      resolved_q <= '0;
+    end else begin
+      if (compare_move) begin
+        lookup_valid_q <= 1'b1;
+        resolved_q <= '0;
+      end else if (lookup_advance) begin
+        lookup_valid_q <= 1'b0;
+        resolved_q <= '0;
+      end else begin
+        resolved_q <= resolved_q | bank_take | bank_alloc_write;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compare_move) begin
+      lookup_sub_q <= compare_sub_q;
+      lookup_set_q <= compare_set_q;
+      lookup_match_q <= bank_compare_match;
+      lookup_tag_bad_q <= bank_compare_tag_bad;
+    end
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      if (bank_take[bank]) begin
+        way_q[bank] <= bank_hit_way[bank];
+      end else if (bank_alloc_write[bank]) begin
+        way_q[bank] <= alloc_way_q;
+      end
+    end
+  end
+
+  // Entry out
+  fp_entry_t entry_next;
+
+  always_comb begin
+    entry_next.side.mark = lookup_sub_q.mark;
+    entry_next.side.id = lookup_sub_q.info.id;
+    entry_next.side.desc_entry = lookup_sub_q.info.desc_entry;
+    entry_next.side.samp_entry = lookup_sub_q.info.samp_entry;
+    entry_next.side.line_valid = lookup_sub_q.mark.null_pass ? '0 : lookup_sub_q.line_valid;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      automatic logic [TAG_WAY_W-1:0] way = way_q[bank];
+      if (bank_take[bank]) begin
+        way = bank_hit_way[bank];
+      end else if (bank_alloc_write[bank]) begin
+        way = alloc_way_q;
+      end
+      entry_next.side.line_slot[bank] = entry_next.side.line_valid[bank]
+                                        ? {TAG_BANK_W'(bank), lookup_set_q[bank], way}
+                                        : '0;
+    end
+    entry_next.payload.info = lookup_sub_q.info;
+    entry_next.payload.texel = lookup_sub_q.texel;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (lookup_advance) begin
+      out_valid_q <= 1'b1;
+    end else if (entry_out.ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_advance) begin
+      out_entry_q <= entry_next;
+    end
+  end
+
+  assign entry_out.valid = out_valid_q;
+  assign entry_out.data = out_entry_q;
+
+  // Banks
+  for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
+    logic [INDEX_W-1:0] update_index;
+    logic [INDEX_W-1:0] release_index;
+    logic [INDEX_W-1:0] head_index;
+    logic               release_valid;
+
+    assign bank_update[bank] = line.update_valid
+                               && line.update_slot[SLOT_W-1-:TAG_BANK_W] == TAG_BANK_W'(bank);
+    assign update_index = line.update_slot[INDEX_W-1:0];
+    assign release_valid = line.release_valid && line.release_line[bank];
+    assign release_index = line.release_slot[bank][INDEX_W-1:0];
+    assign head_index = line.head_slot[bank][INDEX_W-1:0];
+
+    abt_tag_bank u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .inval(ctrl.texel_inval_go),
+        .compare_set(compare_set_q[bank]),
+        .compare_va(compare_sub_q.line_va[bank]),
+        .compare_match(bank_compare_match[bank]),
+        .compare_tag_bad(bank_compare_tag_bad[bank]),
+        .lookup_valid(bank_lookup[bank]),
+        .lookup_set(lookup_set_q[bank]),
+        .lookup_match(lookup_match_q[bank]),
+        .lookup_tag_bad(lookup_tag_bad_q[bank]),
+        .lookup_hit(bank_hit[bank]),
+        .lookup_hit_way(bank_hit_way[bank]),
+        .lookup_parity_error(bank_parity_error[bank]),
+        .victim_found(bank_victim_found[bank]),
+        .victim_way(bank_victim_way[bank]),
+        .take_valid(bank_take[bank]),
+        .take_way(bank_hit_way[bank]),
+        .alloc_write(bank_alloc_write[bank]),
+        .alloc_set(alloc_set_q),
+        .alloc_way(alloc_way_q),
+        .alloc_va(alloc_va_q),
+        .update_valid(bank_update[bank]),
+        .update_index(update_index),
+        .update_state(line.update_state),
+        .update_xlate(line.update_xlate),
+        .release_valid(release_valid),
+        .release_index(release_index),
+        .head_index(head_index),
+        .head_state(line.head_state[bank]),
+        .head_bad(line.head_state_bad[bank]),
+        .head_xlate(line.head_xlate[bank]),
+        .head_line_va(line.head_line_va[bank]),
+        .meta_error(bank_meta_error[bank])
+    );
+  end
+
+  // Events
+  always_comb begin
+    err_event = '0;
+    err_event[CNT_TAG_PARITY] = |bank_parity_error;
+    err_event[CNT_META_ERROR] = |bank_meta_error;
+    perf_event = '0;
+    perf_event[PERF_HITS] = |bank_take;
+    perf_event[PERF_MISSES] = alloc_accept;
+  end
 endmodule

@@ -1,0 +1,19 @@
+# Texel cache unit bench (tag stage, footprint FIFO, data store, with a modelled or the real miss table): make -C dv/unit/cache
+ROOT := $(abspath $(CURDIR)/../../..)
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = abt_cache_tb
+COCOTB_TEST_MODULES = test_cache
+COCOTB_RANDOM_SEED ?= 20261220
+export COCOTB_RANDOM_SEED
+
+# The miss table's own files as the top-level list names them
+MISS_SOURCES = $(shell grep '^rtl/units/abt_miss' $(ROOT)/rtl/abt_tmu.f)
+VERILOG_SOURCES = $(addprefix $(ROOT)/,$(shell grep -v '^\#' $(CURDIR)/sources.f) $(MISS_SOURCES)) $(CURDIR)/abt_cache_tb.sv
+EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --x-assign unique --x-initial unique
+# Registers without a reset start from random values
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(COCOTB_RANDOM_SEED)
+
+# Take cocotb from the project's virtual environment when it is not on the path
+COCOTB_CONFIG := $(shell command -v cocotb-config 2>/dev/null || echo $(ROOT)/build/venv/bin/cocotb-config)
+include $(shell $(COCOTB_CONFIG) --makefiles)/Makefile.sim

@@ -1,0 +1,526 @@
+"""Texel cache unit tests: tag stage, footprint FIFO and data store with a modelled miss table."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+import cache_types as ct
+from cache_bench import CacheBench
+
+
+async def start(dut, seed, real_miss=False):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = CacheBench(dut, seed, real_miss)
+    bench.reset_inputs()
+    dut.rst_n.value = 0
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    return bench
+
+
+def line_in_set(rng, tag_set, taken=()):
+    while True:
+        line_va = rng.getrandbits(41)
+        if ct.set_hash(line_va) == tag_set and line_va not in taken:
+            return line_va
+
+
+def read_bank(subs):
+    """Data bank of the first texel that reads memory."""
+    for sub in subs:
+        for ref in sub["texel"]:
+            if ref["valid"] and not ref["border"]:
+                return ref["bank"]
+    raise AssertionError("no texel reads memory")
+
+
+def finish(bench):
+    for item in bench.mismatches[:5]:
+        cocotb.log.error("mismatch %s", item)
+    assert not bench.mismatches, bench.mismatches[:5]
+    assert not bench.expected
+    counts = bench.ref_counts()
+    assert not counts, "references left: %s" % counts
+
+
+@cocotb.test()
+async def same_line_twice(dut):
+    bench = await start(dut, 11)
+    line_va = 0x12345678
+    bench.add_quad([[{0: line_va}]])
+    bench.add_quad([[{0: line_va}]])
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.allocs) == 1
+    assert bench.perf[ct.PERF_HITS] == 1
+    assert bench.perf[ct.PERF_MISSES] == 1
+
+
+@cocotb.test()
+async def same_set_back_to_back(dut):
+    bench = await start(dut, 12)
+    rng = random.Random(5)
+    first = line_in_set(rng, 2)
+    second = line_in_set(rng, 2, {first})
+    bench.add_quad([[{1: first}]])
+    bench.add_quad([[{1: second}]])
+    bench.add_quad([[{1: first}]])
+    bench.add_quad([[{1: second}]])
+    await bench.run()
+    finish(bench)
+    slots = [slot for _, slot, _ in bench.miss.allocs]
+    assert len(slots) == 2 and slots[0] != slots[1]
+    assert all(slot >> 6 == 1 and (slot >> 4) & 3 == 2 for slot in slots)
+
+
+@cocotb.test()
+async def locked_set(dut):
+    bench = await start(dut, 13)
+    rng = random.Random(6)
+    lines = []
+    for _ in range(17):
+        lines.append(line_in_set(rng, 1, set(lines)))
+    bench.miss.hold = True
+    for line_va in lines:
+        bench.add_quad([[{2: line_va}]])
+    for _ in range(6):
+        bench.add_quad([[{0: 0x100}]])
+    await bench.run(cycles=300)
+    assert len(bench.miss.allocs) == 16, len(bench.miss.allocs)
+    stalled = bench.sub_stalled
+    await bench.run(cycles=100)
+    assert bench.sub_stalled > stalled and len(bench.miss.allocs) == 16
+    bench.miss.hold = False
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.allocs) == 18
+
+
+@cocotb.test()
+async def many_misses_reverse_fills(dut):
+    bench = await start(dut, 14)
+    rng = random.Random(7)
+    bench.miss.hold = True
+    bench.miss.reverse = True
+    for _ in range(40):
+        lines = {bank: rng.getrandbits(41) for bank in range(4) if rng.random() < 0.7}
+        bench.add_quad([[lines or {0: rng.getrandbits(41)}]])
+    await bench.run(cycles=600)
+    outstanding = len(bench.miss.jobs)
+    assert outstanding == len(bench.miss.allocs) and outstanding > 64, outstanding
+    bench.miss.hold = False
+    await bench.run()
+    finish(bench)
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    bench = await start(dut, 15)
+    rng = random.Random(8)
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(48)]
+    bench.miss.bus_vas = {pool[0][1], pool[1][1]}
+    bench.miss.xlate_vas = {pool[2][1], pool[3][1]}
+    bench.miss.alloc_rate = 0.7
+    bench.miss.latency = (4, 80)
+    bench.pass_rate = 0.8
+    for _ in range(200):
+        if rng.random() < 0.05:
+            bench.add_null(bench.quad_id())
+            continue
+        passes = []
+        for _ in range(rng.choice([1, 1, 2, 3])):
+            subs = []
+            for _ in range(rng.choice([1, 1, 1, 2])):
+                lines = {}
+                for _ in range(rng.randint(1, 4)):
+                    bank, line_va = rng.choice(pool)
+                    lines[bank] = line_va
+                subs.append(lines)
+            passes.append(subs)
+        bench.add_quad(passes)
+    await bench.run()
+    finish(bench)
+    assert bench.perf[ct.PERF_HITS] > 100
+    dut._log.info("allocs %d, hit cycles %d, passes %d", len(bench.miss.allocs),
+                  bench.perf[ct.PERF_HITS], len(bench.passes))
+
+
+@cocotb.test()
+async def hit_throughput(dut):
+    bench = await start(dut, 25)
+    lines = {0: 0x800, 1: 0x801, 2: 0x842, 3: 0x843}
+    bench.add_quad([[lines]])
+    await bench.run()
+    count = 200
+    for _ in range(count):
+        bench.add_quad([[lines]])
+    start_cycle = bench.cycle
+    await bench.run()
+    finish(bench)
+    spent = bench.cycle - start_cycle
+    dut._log.info("%d hit sub-passes in %d cycles", count, spent)
+    assert spent <= count + 12, spent
+
+
+@cocotb.test()
+async def fifo_full(dut):
+    bench = await start(dut, 26)
+    lines = {1: 0x900, 2: 0x941}
+    bench.pass_rate = 0.0
+    for _ in range(600):
+        bench.add_quad([[lines]])
+    await bench.run(cycles=800)
+    assert bench.subs and int(dut.u_fpfifo.full.value) == 1
+    bench.pass_rate = 0.5
+    await bench.run()
+    finish(bench)
+
+
+@cocotb.test()
+async def replacement(dut):
+    bench = await start(dut, 22)
+    rng = random.Random(9)
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(700)]
+    bench.miss.bus_vas = {pool[index][1] for index in range(0, 700, 97)}
+    bench.miss.latency = (2, 120)
+    bench.miss.alloc_rate = 0.9
+    bench.pass_rate = 0.9
+    for _ in range(600):
+        lines = {}
+        for _ in range(rng.randint(1, 4)):
+            bank, line_va = rng.choice(pool[:rng.choice([40, 700])])
+            lines[bank] = line_va
+        bench.add_quad([[lines]])
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.allocs) > 300
+
+
+@cocotb.test()
+async def bus_and_xlate_errors(dut):
+    bench = await start(dut, 16)
+    bus, xlate, good = 0x1000, 0x2001, 0x3002
+    bench.miss.bus_vas = {bus}
+    bench.miss.xlate_vas = {xlate}
+    bench.add_quad([[{0: bus, 2: good}]])
+    bench.add_quad([[{1: xlate, 2: good}]])
+    await bench.run()
+    bench.add_quad([[{0: bus}], [{1: xlate}]])
+    bench.add_quad([[{0: bus}]])
+    await bench.run()
+    finish(bench)
+    statuses = [item["info"]["status"] for item in bench.passes]
+    assert statuses == [ct.STATUS_BUS_ERROR, ct.STATUS_XLATE_FAULT, ct.STATUS_BUS_ERROR,
+                        ct.STATUS_XLATE_FAULT, ct.STATUS_BUS_ERROR], statuses
+    assert sum(1 for _, _, va in bench.miss.allocs if va == bus) >= 2
+
+
+@cocotb.test()
+async def double_bit_error_refetch(dut):
+    bench = await start(dut, 17)
+    line_va = 0x0ABCDEF
+    bench.add_quad([[{0: line_va}]])
+    await bench.run()
+    slot = bench.slot_of(line_va)
+
+    # One error, cured by the refetch
+    _, passes = bench.add_quad([[{0: line_va}]])
+    bench.flip_data(slot, read_bank(passes[0]), [5, 70])
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.refetches) == 1 and bench.miss.refetches[0][1:] == (slot, line_va)
+    assert bench.errors[ct.CNT_DATA_DBE] == 1
+
+    # Every refetch comes back bad: DATA_ERROR after the second
+    _, passes = bench.add_quad([[{0: line_va}]])
+    bench.expect_error_quad(passes)
+    bank = read_bank(passes[0])
+    bench.miss.corrupt_bank = bank
+    bench.miss.corrupt_refetches = 2
+    bench.flip_data(slot, bank, [3, 40])
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.refetches) == 3
+    assert bench.errors[ct.CNT_DATA_DBE] == 4
+    assert len(bench.faults) == 1
+    fault = bench.faults[0]
+    assert fault["kind"] == ct.FAULT_DATA and fault["address"] == line_va << 7
+    assert fault["status"] == ct.STATUS_DATA_ERROR
+
+    # The line is good again after a later refetch
+    _, passes = bench.add_quad([[{0: line_va}]])
+    await bench.run()
+    finish(bench)
+
+
+@cocotb.test()
+async def single_bit_error(dut):
+    bench = await start(dut, 18)
+    line_va = 0x55AA55
+    bench.add_quad([[{3: line_va}]])
+    await bench.run()
+    _, passes = bench.add_quad([[{3: line_va}]])
+    bench.flip_data(bench.slot_of(line_va), read_bank(passes[0]), [17])
+    await bench.run()
+    finish(bench)
+    assert bench.errors[ct.CNT_DATA_SBE] == 1 and not bench.miss.refetches
+
+
+@cocotb.test()
+async def fifo_payload_error(dut):
+    bench = await start(dut, 19)
+    line_va = 0x777000
+    bench.pass_rate = 0.0
+    for _ in range(10):
+        bench.add_quad([[{0: line_va}]])
+    quad, late = bench.add_quad([[{0: line_va}], [{0: line_va}]])
+    quad, early = bench.add_quad([[{1: line_va + 1}], [{1: line_va + 1}]])
+    bench.add_quad([[{0: line_va}]])
+    await bench.run(cycles=200)
+    assert bench.sent == 15
+    # Entries 11 (second pass of one quad) and 12 (first pass of the next)
+    bench.flip_fifo_payload(11, [1, 2])
+    bench.flip_fifo_payload(12, [100, 101])
+    # Side word 0 of entry 14 is lost in the first copy only
+    bench.flip_fifo_side(14, [4, 9])
+    bench.expect_error_quad([late[1]])
+    bench.expect_error_quad(early)
+    bench.pass_rate = 1.0
+    await bench.run()
+    finish(bench)
+    assert bench.errors[ct.CNT_FIFO_DBE] == 2
+    assert len(bench.faults) == 2 and all(item["address"] == 0 for item in bench.faults)
+
+
+@cocotb.test()
+async def tag_parity_error(dut):
+    bench = await start(dut, 20)
+    line_va = 0x1F0F0F
+    bench.add_quad([[{3: line_va}]])
+    await bench.run()
+    bench.flip_tag(bench.slot_of(line_va), 9)
+    bench.add_quad([[{3: line_va}]])
+    bench.add_quad([[{3: line_va}]])
+    await bench.run()
+    finish(bench)
+    assert bench.errors[ct.CNT_TAG_PARITY] == 1
+    assert len(bench.miss.allocs) == 2
+
+
+@cocotb.test()
+async def state_parity_at_head(dut):
+    bench = await start(dut, 23)
+    line_va = 0x3C3C3C
+    bench.add_quad([[{1: line_va}]])
+    await bench.run()
+    bench.pass_rate = 0.0
+    for _ in range(8):
+        bench.add_quad([[{1: line_va}]])
+    await bench.run(cycles=40)
+    assert bench.sent == 9
+    bench.flip_state_parity(bench.slot_of(line_va))
+    bench.pass_rate = 1.0
+    await bench.run()
+    finish(bench)
+    assert bench.errors[ct.CNT_STATE_PARITY] == 1
+    assert len(bench.miss.refetches) == 1 and len(bench.miss.allocs) == 1
+
+
+@cocotb.test()
+async def refcount_errors(dut):
+    bench = await start(dut, 24)
+    line_va = 0x0DDBA11
+    other = 0x0DDBA15
+    bench.add_quad([[{0: line_va, 1: other}]])
+    await bench.run()
+
+    # A corrected count goes on as before
+    bench.flip_count(bench.slot_of(other), [3])
+    for _ in range(4):
+        bench.add_quad([[{1: other}]])
+    await bench.run()
+    finish(bench)
+
+    # A lost count pins its line
+    bench.flip_count(bench.slot_of(line_va), [2, 12])
+    for _ in range(4):
+        bench.add_quad([[{0: line_va}]])
+    await bench.run()
+    assert not bench.mismatches
+    assert bench.errors[ct.CNT_META_ERROR] == 1
+    assert len(bench.miss.allocs) == 2
+    pinned = int(dut.u_tag.g_bank[0].u_bank.pinned_q.value)
+    assert pinned == 1 << (bench.slot_of(line_va) & 63)
+    dut.texel_inval_go.value = 1
+    await bench.run(cycles=1)
+    dut.texel_inval_go.value = 0
+    await bench.run(cycles=2)
+    assert int(dut.u_tag.g_bank[0].u_bank.pinned_q.value) == 0
+    finish(bench)
+
+
+@cocotb.test()
+async def invalidate(dut):
+    bench = await start(dut, 21)
+    line_va = 0x4242
+    bench.add_quad([[{2: line_va}]])
+    bench.add_null(bench.quad_id())
+    await bench.run()
+    await bench.run(cycles=5)
+    dut.texel_inval_go.value = 1
+    await bench.run(cycles=1)
+    dut.texel_inval_go.value = 0
+    bench.add_quad([[{2: line_va}]])
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.allocs) == 2
+
+
+def random_quads(bench, rng, pool, count):
+    for _ in range(count):
+        if rng.random() < 0.05:
+            bench.add_null(bench.quad_id())
+            continue
+        passes = []
+        for _ in range(rng.choice([1, 1, 2, 3])):
+            subs = []
+            for _ in range(rng.choice([1, 1, 1, 2])):
+                lines = {}
+                for _ in range(rng.randint(1, 4)):
+                    bank, line_va = rng.choice(pool)
+                    lines[bank] = line_va
+                subs.append(lines)
+            passes.append(subs)
+        bench.add_quad(passes)
+
+
+@cocotb.test()
+async def miss_table_traffic(dut):
+    bench = await start(dut, 31, real_miss=True)
+    rng = random.Random(32)
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(300)]
+    bench.miss.bus_vas = {pool[0][1], pool[1][1]}
+    bench.miss.xlate_vas = {pool[2][1], pool[3][1]}
+    bench.pass_rate = 0.9
+    random_quads(bench, rng, pool[:60], 150)
+    random_quads(bench, rng, pool, 150)
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.allocs) > 200
+    statuses = {item["info"]["status"] for item in bench.passes}
+    assert {ct.STATUS_BUS_ERROR, ct.STATUS_XLATE_FAULT} <= statuses
+    assert bench.errors[ct.CNT_BUS_ERROR] > 0 and bench.miss_faults > 0
+
+
+@cocotb.test()
+async def miss_table_locked_set(dut):
+    bench = await start(dut, 33, real_miss=True)
+    rng = random.Random(34)
+    lines = []
+    for _ in range(17):
+        lines.append(line_in_set(rng, 3, set(lines)))
+    bench.memory.hold = True
+    for line_va in lines:
+        bench.add_quad([[{1: line_va}]])
+    for _ in range(6):
+        bench.add_quad([[{0: 0x100}]])
+    await bench.run(cycles=400)
+    assert len(bench.miss.allocs) == 16, len(bench.miss.allocs)
+    stalled = bench.sub_stalled
+    await bench.run(cycles=100)
+    assert bench.sub_stalled > stalled and len(bench.miss.allocs) == 16
+    bench.memory.hold = False
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.allocs) == 18
+
+
+@cocotb.test()
+async def miss_table_refetch(dut):
+    bench = await start(dut, 35, real_miss=True)
+    line_va = 0x0ABCDEF
+    bench.add_quad([[{2: line_va}]])
+    await bench.run()
+    slot = bench.slot_of(line_va)
+
+    _, passes = bench.add_quad([[{2: line_va}]])
+    bench.flip_data(slot, read_bank(passes[0]), [5, 70])
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.refetches) == 1 and bench.errors[ct.CNT_REFETCH] == 1
+
+    _, passes = bench.add_quad([[{2: line_va}]])
+    bench.expect_error_quad(passes)
+    bank = read_bank(passes[0])
+    bench.miss.corrupt_bank = bank
+    bench.miss.corrupt_refetches = 2
+    bench.flip_data(slot, bank, [3, 40])
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.refetches) == 3 and bench.errors[ct.CNT_REFETCH] == 3
+    assert bench.errors[ct.CNT_DATA_DBE] == 4
+    assert len(bench.faults) == 1 and bench.faults[0]["address"] == line_va << 7
+
+
+@cocotb.test()
+async def miss_table_state_parity_in_flight(dut):
+    bench = await start(dut, 36, real_miss=True)
+    line_va = 0x1234567
+    bench.memory.hold = True
+    bench.add_quad([[{3: line_va}]])
+    await bench.run(cycles=60)
+    assert len(bench.miss.allocs) == 1 and bench.memory.bursts
+    bench.flip_state_parity(bench.slot_of(line_va))
+    await bench.run(cycles=20)
+    bench.memory.hold = False
+    await bench.run()
+    finish(bench)
+    assert bench.errors[ct.CNT_STATE_PARITY] == 1 and len(bench.miss.refetches) == 1
+
+
+async def traffic_with_flips(bench, rng, pool, quads, every):
+    """Random traffic while READY rows take double- and single-bit flips."""
+    random_quads(bench, rng, pool, quads)
+    flipped = {}
+    while not bench.done():
+        await bench.run(cycles=every)
+        ready = []
+        for _, slot, _ in bench.miss.allocs[-64:]:
+            state = int(bench.dut.u_tag.g_bank[slot >> 6].u_bank.state_q[slot & 63].value)
+            if state == ct.LINE_READY and bench.cycle - flipped.get(slot, -10000) > 1000:
+                ready.append(slot)
+        if ready:
+            slot = rng.choice(ready)
+            flipped[slot] = bench.cycle
+            bits = [rng.randrange(144)]
+            if rng.random() < 0.5:
+                bits.append((bits[0] + 1 + rng.randrange(70)) % 72 + 72 * (bits[0] // 72))
+            bench.flip_data(slot, rng.randrange(8), bits)
+
+
+@cocotb.test()
+async def random_errors(dut):
+    bench = await start(dut, 41)
+    rng = random.Random(42)
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(40)]
+    bench.pass_rate = 0.9
+    bench.miss.latency = (4, 60)
+    await traffic_with_flips(bench, rng, pool, 300, 40)
+    finish(bench)
+    assert bench.errors[ct.CNT_DATA_DBE] > 3 and bench.errors[ct.CNT_DATA_SBE] > 3
+    assert not bench.faults
+
+
+@cocotb.test()
+async def miss_table_random_errors(dut):
+    bench = await start(dut, 43, real_miss=True)
+    rng = random.Random(44)
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(40)]
+    bench.pass_rate = 0.9
+    await traffic_with_flips(bench, rng, pool, 300, 40)
+    finish(bench)
+    assert bench.errors[ct.CNT_DATA_DBE] > 3 and bench.errors[ct.CNT_DATA_SBE] > 3
+    assert not bench.faults

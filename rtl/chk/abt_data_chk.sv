@@ -1,0 +1,82 @@
+// Assertions for the data store
+module abt_data_chk
+  import abt_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  pass_valid,
+    input logic                                  pass_ready,
+    input pass_raw_t                             pass_data,
+    input logic                                  fault_valid,
+    input logic                                  fault_ready,
+    input fault_rec_t                            fault_data,
+    input logic                                  refetch_valid,
+    input logic                                  refetch_ready,
+    input logic [SLOT_W-1:0]                     refetch_slot,
+    input logic                                  watch_valid,
+    input logic                                  rd_valid,
+    input logic                                  rd_advance,
+    input logic                                  retire,
+    input logic                                  rewind,
+    input logic                                  check_valid,
+    input logic                                  issue,
+    input logic                                  payload_bad,
+    input logic [TAG_BANKS-1:0]                  line_valid,
+    input texel_ref_t [TEXELS_PER_PASS-1:0]      head_texel,
+    input logic [DATA_BANKS-1:0][TAG_BANK_W-1:0] bank_line
+);
+  // Outputs hold while stalled
+  a_pass_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      (pass_valid && !pass_ready) |=> (pass_valid && $stable(pass_data)));
+  a_fault_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      (fault_valid && !fault_ready) |=> (fault_valid && $stable(fault_data)));
+  a_refetch_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      (refetch_valid && !refetch_ready) |=> (refetch_valid && $stable(refetch_slot)));
+
+  // One refetch at a time, and nothing read while it is outstanding
+  a_rewind_idle: assert property (@(posedge clk) disable iff (!rst_n)
+      rewind |-> (!refetch_valid && !watch_valid));
+  a_issue_idle: assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (!refetch_valid && !watch_valid));
+
+  // FIFO read side
+  a_advance_valid: assert property (@(posedge clk) disable iff (!rst_n)
+      rd_advance |-> rd_valid);
+  a_retire_checked: assert property (@(posedge clk) disable iff (!rst_n)
+      (retire || rewind) |-> check_valid);
+  a_retire_or_rewind: assert property (@(posedge clk) disable iff (!rst_n)
+      !(retire && rewind));
+
+  // Every data bank of a sub-pass belongs to one of its lines
+  for (genvar texel = 0; texel < TEXELS_PER_PASS; texel++) begin : g_texel
+    a_bank_one_line: assert property (@(posedge clk) disable iff (!rst_n)
+        (issue && !payload_bad && head_texel[texel].valid && !head_texel[texel].border)
+        |-> (bank_line[head_texel[texel].bank] == head_texel[texel].line
+             && line_valid[head_texel[texel].line]));
+  end
+endmodule
+
+bind abt_data abt_data_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pass_valid(pass_out.valid),
+    .pass_ready(pass_out.ready),
+    .pass_data(pass_out.data),
+    .fault_valid(fault_out.valid),
+    .fault_ready(fault_out.ready),
+    .fault_data(fault_out.data),
+    .refetch_valid(line.refetch_valid),
+    .refetch_ready(line.refetch_ready),
+    .refetch_slot(line.refetch_slot),
+    .watch_valid(watch_valid_q),
+    .rd_valid(rd.rd_valid),
+    .rd_advance(rd.rd_advance),
+    .retire(rd.retire),
+    .rewind(rd.rewind),
+    .check_valid(check_valid_q),
+    .issue(issue),
+    .payload_bad(rd.rd_payload_bad),
+    .line_valid(rd.rd_entry.side.line_valid),
+    .head_texel(head_texel),
+    .bank_line(head.bank_line)
+);
