@@ -1,0 +1,778 @@
+"""Unit tests of the miss table and fill engine with a TLB model, an AXI slave model
+and a data-store model.
+
+Expected values come from the memory port, ARID map, fault record and counter
+rules of the interface specification: a fill reads the 128-byte line at its
+physical address with ARLEN 1, ARSIZE 6 and INCR, beat 0 is bytes 0 to 63, an
+error response on either beat makes the line an error line with a LINE_BUS
+record carrying the line VA, a translation fault makes it an error line with
+the translation flag, and a refetch uses ARID 0x80 with the recorded address.
+"""
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+LINE_PENDING = 1
+LINE_READY = 2
+LINE_ERROR = 3
+CNT_BUS_ERROR = 8
+CNT_REFETCH = 12
+CNT_META_ERROR = 13
+PERF_RBEATS = 4
+FAULT_LINE_BUS = 5
+FAULT_DATA = 7
+STATUS_BUS_ERROR = 2
+STATUS_DATA_ERROR = 4
+ARID_REFETCH = 0x80
+REFETCH_REQUESTER = 128
+RESP_OKAY, RESP_EXOKAY, RESP_SLVERR, RESP_DECERR = 0, 1, 2, 3
+
+
+def line_data(pa_line, beat, version=0):
+    return random.Random((pa_line << 8) | (beat << 4) | version).getrandbits(512)
+
+
+class Bench:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.errors = []
+
+        # Page tables of the TLB model, by 4 KiB page
+        self.pages = {}
+        self.faults = set()
+        self.tlb_latency = (3, 20)
+        self.tlb_ready_chance = 1.0
+        self.tlb_pending = []
+        self.xlate_log = []
+
+        # AXI slave
+        self.arready_chance = 1.0
+        self.axi_latency = (5, 40)
+        self.bus_errors = {}
+        self.bursts = []
+        self.ar_log = []
+        self.open_ids = set()
+        self.versions = {}
+        self.client_memory = {}
+
+        # Tag stage, data store and the descriptor client
+        self.alloc_queue = []
+        self.alloc_current = None
+        self.refetch_queue = []
+        self.refetch_current = None
+        self.client_queue = []
+        self.client_current = None
+        self.client_beats = []
+        self.client_open = set()
+        self.fault_ready_chance = 1.0
+        self.store = {}
+        self.expect = {}
+        self.recorded = {}
+        self.updates = []
+        self.records = []
+        self.expected_records = []
+        self.alloc_stalls = 0
+        self.events = {CNT_BUS_ERROR: 0, CNT_REFETCH: 0, CNT_META_ERROR: 0}
+        self.rbeats = 0
+        self.r_sent = 0
+        self.done_lines = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        for name in ("alloc_valid", "alloc_slot", "alloc_line_va", "refetch_valid", "refetch_slot",
+                     "refetch_line_va", "xlate_req_ready", "xlate_rsp_valid", "xlate_rsp_id",
+                     "xlate_rsp_ppn", "xlate_rsp_fault", "client_ar_valid", "client_ar_id",
+                     "client_ar_addr", "client_ar_len", "m_axi_arready", "m_axi_rvalid", "m_axi_rid",
+                     "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "fault_ready"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.m_axi_rready.value) or int(dut.m_axi_arvalid.value):
+                self.errors.append("AXI handshake signal high in reset")
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self._run())
+
+    # Stimulus
+    def map_page(self, vpn, ppn):
+        self.pages[vpn] = ppn
+
+    def translate(self, line_va):
+        vpn = line_va >> 5
+        if vpn in self.faults or vpn not in self.pages:
+            return None
+        return (self.pages[vpn] << 5) | (line_va & 31)
+
+    def busy_slots(self):
+        busy = {slot for slot, entries in self.expect.items() if entries}
+        busy |= {s for s, _ in self.alloc_queue} | {s for s, _ in self.refetch_queue}
+        if self.alloc_current:
+            busy.add(self.alloc_current[0])
+        if self.refetch_current:
+            busy.add(self.refetch_current[0])
+        return busy
+
+    def allocate(self, slot, line_va):
+        self.alloc_queue.append((slot, line_va))
+
+    def refetch(self, slot, line_va):
+        self.refetch_queue.append((slot, line_va))
+
+    def fetch_descriptor(self, arid, addr):
+        self.client_memory[addr >> 6] = self.rng.getrandbits(512)
+        self.client_queue.append((arid, addr))
+
+    def _expect_fill(self, slot, line_va, refetch):
+        entry = {"va": line_va, "refetch": refetch, "pending_seen": not refetch, "ar_seen": False}
+        if not refetch:
+            self.recorded.pop(slot, None)
+            self._decide(slot, entry)
+        self.expect.setdefault(slot, []).append(entry)
+
+    def _decide(self, slot, entry):
+        """Address and outcome of a fill, or of a refetch once it has started."""
+        if entry["refetch"] and slot in self.recorded:
+            pa_line = self.recorded[slot]
+        else:
+            pa_line = self.translate(entry["va"])
+        entry["pa"] = pa_line
+        if pa_line is None:
+            entry["final"] = (LINE_ERROR, 1)
+        elif pa_line in self.bus_errors:
+            entry["final"] = (LINE_ERROR, 0)
+            self.expected_records.append((FAULT_LINE_BUS, STATUS_BUS_ERROR, entry["va"] << 7))
+        else:
+            entry["final"] = (LINE_READY, 0)
+
+    def in_flight(self):
+        return [(slot, e) for slot, entries in self.expect.items() for e in entries]
+
+    # Clocked models
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+
+            # Tag stage and data store requests
+            if self.alloc_current is None and self.alloc_queue:
+                self.alloc_current = self.alloc_queue.pop(0)
+            dut.alloc_valid.value = int(self.alloc_current is not None)
+            if self.alloc_current:
+                dut.alloc_slot.value, dut.alloc_line_va.value = self.alloc_current
+            if self.refetch_current is None and self.refetch_queue:
+                self.refetch_current = self.refetch_queue.pop(0)
+            dut.refetch_valid.value = int(self.refetch_current is not None)
+            if self.refetch_current:
+                dut.refetch_slot.value, dut.refetch_line_va.value = self.refetch_current
+            if self.client_current is None and self.client_queue:
+                self.client_current = self.client_queue.pop(0)
+            dut.client_ar_valid.value = int(self.client_current is not None)
+            if self.client_current:
+                dut.client_ar_id.value, dut.client_ar_addr.value = self.client_current
+                dut.client_ar_len.value = 0
+            dut.fault_ready.value = int(self.rng.random() < self.fault_ready_chance)
+
+            # TLB model
+            dut.xlate_req_ready.value = int(self.rng.random() < self.tlb_ready_chance)
+            due = [p for p in self.tlb_pending if p[2] <= self.cycle]
+            tlb_answer = self.rng.choice(due) if due else None
+            dut.xlate_rsp_valid.value = int(tlb_answer is not None)
+            if tlb_answer:
+                requester, vpn, _ = tlb_answer
+                self.tlb_pending.remove(tlb_answer)
+                fault = vpn in self.faults or vpn not in self.pages
+                dut.xlate_rsp_id.value = requester
+                dut.xlate_rsp_fault.value = int(fault)
+                dut.xlate_rsp_ppn.value = self.rng.getrandbits(28) if fault else self.pages[vpn]
+
+            # AXI slave: any due burst may send its next beat
+            dut.m_axi_arready.value = int(self.rng.random() < self.arready_chance)
+            due = [b for b in self.bursts if b["due"] <= self.cycle]
+            beat = self.rng.choice(due) if due else None
+            dut.m_axi_rvalid.value = int(beat is not None)
+            if beat:
+                index = beat["sent"]
+                dut.m_axi_rid.value = beat["id"]
+                dut.m_axi_rdata.value = beat["data"][index]
+                dut.m_axi_rresp.value = beat["resp"][index]
+                dut.m_axi_rlast.value = int(index == len(beat["data"]) - 1)
+
+            await ReadOnly()
+
+            if self.alloc_current is not None:
+                if int(dut.alloc_ready.value):
+                    self._expect_fill(*self.alloc_current, refetch=False)
+                    self.alloc_current = None
+                else:
+                    self.alloc_stalls += 1
+            if self.refetch_current is not None and int(dut.refetch_ready.value):
+                self._expect_fill(*self.refetch_current, refetch=True)
+                self.refetch_current = None
+            if self.client_current is not None and int(dut.client_ar_ready.value):
+                self.client_open.add(self.client_current[0])
+                self.client_current = None
+            if int(dut.xlate_req_valid.value) and int(dut.xlate_req_ready.value):
+                requester = int(dut.xlate_req_id.value)
+                vpn = int(dut.xlate_req_vpn.value)
+                self.xlate_log.append((self.cycle, requester, vpn))
+                self.tlb_pending.append((requester, vpn, self.cycle + self.rng.randint(*self.tlb_latency)))
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self._take_ar()
+            if beat:
+                if not int(dut.m_axi_rready.value):
+                    self.errors.append("rready low outside reset")
+                else:
+                    beat["sent"] += 1
+                    self.r_sent += 1
+                    if beat["sent"] == len(beat["data"]):
+                        self.bursts.remove(beat)
+                        self.open_ids.discard(beat["id"])
+            if int(dut.fill_valid.value):
+                slot = int(dut.fill_slot.value)
+                self.store.setdefault(slot, [None, None])[int(dut.fill_half.value)] = int(dut.fill_data.value)
+            if int(dut.update_valid.value):
+                self._check_update(int(dut.update_slot.value), int(dut.update_state.value),
+                                   int(dut.update_xlate.value))
+            if int(dut.fault_valid.value) and int(dut.fault_ready.value):
+                self.records.append((int(dut.fault_kind.value), int(dut.fault_status.value),
+                                     int(dut.fault_address.value)))
+            if int(dut.client_r_valid.value):
+                self.client_beats.append((int(dut.client_r_id.value), int(dut.client_r_data.value),
+                                          int(dut.client_r_resp.value), int(dut.client_r_last.value)))
+                if int(dut.client_r_last.value):
+                    self.client_open.discard(int(dut.client_r_id.value))
+            err = int(dut.err_event.value)
+            for bit in self.events:
+                self.events[bit] += (err >> bit) & 1
+            self.rbeats += (int(dut.perf_event.value) >> PERF_RBEATS) & 1
+
+    def _take_ar(self):
+        dut = self.dut
+        arid = int(dut.m_axi_arid.value)
+        addr = int(dut.m_axi_araddr.value)
+        length = int(dut.m_axi_arlen.value)
+        self.ar_log.append((self.cycle, arid, addr, length))
+        if int(dut.m_axi_arsize.value) != 6 or int(dut.m_axi_arburst.value) != 1:
+            self.errors.append(f"AR {arid:#x} with size {int(dut.m_axi_arsize.value)} burst "
+                               f"{int(dut.m_axi_arburst.value)}")
+        if arid in self.open_ids:
+            self.errors.append(f"ARID {arid:#x} reused while its burst is open")
+        self.open_ids.add(arid)
+        burst = {"id": arid, "sent": 0, "due": self.cycle + self.rng.randint(*self.axi_latency)}
+        if arid >> 6 == 3:
+            if length != 0:
+                self.errors.append(f"descriptor AR with length {length}")
+            burst["data"] = [self.client_memory.get(addr >> 6, 0)]
+            burst["resp"] = [RESP_OKAY]
+        elif arid <= ARID_REFETCH:
+            pa_line = addr >> 7
+            if length != 1 or addr & 127:
+                self.errors.append(f"line AR {arid:#x} at {addr:#x} length {length}")
+            owners = [(s, e) for s, e in self.in_flight()
+                      if e.get("pa") == pa_line and not e["ar_seen"] and e["pending_seen"]
+                      and e["refetch"] == (arid == ARID_REFETCH)]
+            if not owners:
+                self.errors.append(f"AR {arid:#x} for PA line {pa_line:#x} that no line expects")
+            else:
+                slot, entry = owners[0]
+                entry["ar_seen"] = True
+                if not entry["refetch"]:
+                    self.recorded[slot] = pa_line
+            version = self.versions.get(pa_line, 0)
+            burst["data"] = [line_data(pa_line, b, version) for b in range(2)]
+            burst["resp"] = [self.rng.choice((RESP_OKAY, RESP_EXOKAY)) for _ in range(2)]
+            if pa_line in self.bus_errors:
+                bad_beat, code = self.bus_errors[pa_line]
+                burst["resp"][bad_beat] = code
+            burst["pa"] = pa_line
+            burst["version"] = version
+            for _, entry in self.in_flight():
+                if entry.get("pa") == pa_line and entry["ar_seen"] and "version" not in entry:
+                    entry["version"] = version
+        else:
+            self.errors.append(f"ARID {arid:#x} outside the map")
+            burst["data"] = [0] * (length + 1)
+            burst["resp"] = [RESP_OKAY] * (length + 1)
+        self.bursts.append(burst)
+
+    def _check_update(self, slot, state, xlate):
+        entries = self.expect.get(slot)
+        if not entries:
+            self.errors.append(f"update of slot {slot} to {state} with no fill in flight")
+            return
+        entry = entries[0]
+        self.updates.append((self.cycle, slot, state, xlate))
+        if not entry["pending_seen"]:
+            if state != LINE_PENDING:
+                self.errors.append(f"refetch of slot {slot} ended as {state} before PENDING")
+            entry["pending_seen"] = True
+            self._decide(slot, entry)
+            return
+        if (state, xlate) != entry["final"]:
+            self.errors.append(f"slot {slot} va {entry['va']:#x}: state {state} xlate {xlate}, "
+                               f"expected {entry['final']}")
+        elif state == LINE_READY:
+            want = [line_data(entry["pa"], b, entry.get("version", 0)) for b in range(2)]
+            if self.store.get(slot) != want:
+                self.errors.append(f"slot {slot} READY with data other than PA line {entry['pa']:#x}")
+        if entry["final"][1] == 0 and entry["pa"] is not None and not entry["ar_seen"]:
+            self.errors.append(f"slot {slot} finished without its AR")
+        if entry["final"] == (LINE_ERROR, 1) and entry["ar_seen"]:
+            self.errors.append(f"slot {slot} issued an AR after a translation fault")
+        entries.pop(0)
+        if not entries:
+            del self.expect[slot]
+        self.done_lines += 1
+
+    async def settle(self, limit=20000):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if (not any(self.expect.values()) and not self.alloc_queue and self.alloc_current is None
+                    and not self.refetch_queue and self.refetch_current is None and not self.bursts
+                    and not self.client_queue and self.client_current is None and not self.client_open):
+                for _ in range(10):
+                    await RisingEdge(self.dut.clk)
+                return
+        raise AssertionError(f"not settled: {len(self.expect)} lines in flight, {len(self.bursts)} bursts")
+
+    def check(self):
+        if sorted(self.records) != sorted(self.expected_records):
+            self.errors.append(f"fault records {self.records} expected {self.expected_records}")
+        if self.rbeats != self.r_sent:
+            self.errors.append(f"RBEATS counted {self.rbeats} of {self.r_sent} beats")
+        assert not self.errors, "\n".join(self.errors[:20])
+
+
+def random_lines(bench, rng, count, pages=16, fault_pages=0):
+    """Lines spread over a few pages; returns (slot, line_va) pairs on distinct slots."""
+    vpns = [rng.getrandbits(36) for _ in range(pages + fault_pages)]
+    for vpn in vpns[:pages]:
+        bench.map_page(vpn, rng.getrandbits(28))
+    for vpn in vpns[pages:]:
+        bench.faults.add(vpn)
+    used = set()
+    lines = []
+    for slot in rng.sample(range(256), count):
+        while True:
+            line_va = (rng.choice(vpns) << 5) | rng.getrandbits(5)
+            if line_va not in used:
+                used.add(line_va)
+                break
+        lines.append((slot, line_va))
+    return lines
+
+
+async def stream(bench, rng, lines):
+    """Allocates lines with their slots, waiting while a slot is still being filled."""
+    for slot, line_va in lines:
+        while slot in bench.busy_slots():
+            await RisingEdge(bench.dut.clk)
+        bench.allocate(slot, line_va)
+        if rng.random() < 0.3:
+            await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def fills(dut):
+    """Fills translate, issue one two-beat AR each and end READY with the memory's data."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    rng = random.Random(1)
+    lines = random_lines(bench, rng, 200)
+    await stream(bench, rng, lines)
+    await bench.settle()
+    assert bench.done_lines == 200
+    fill_ars = [a for a in bench.ar_log if a[1] < 0x80]
+    assert len(fill_ars) == 200
+    assert bench.events == {CNT_BUS_ERROR: 0, CNT_REFETCH: 0, CNT_META_ERROR: 0}, bench.events
+    bench.check()
+
+
+@cocotb.test()
+async def full_table(dut):
+    """128 fills are in flight at once and allocation waits for a free entry."""
+    bench = Bench(dut, seed=22)
+    await bench.start()
+    rng = random.Random(2)
+    bench.axi_latency = (300, 300)
+    lines = random_lines(bench, rng, 200)
+    for slot, line_va in lines:
+        bench.allocate(slot, line_va)
+    peak = 0
+    for _ in range(400):
+        await RisingEdge(dut.clk)
+        peak = max(peak, len(bench.open_ids))
+    assert peak == 128, f"{peak} fills outstanding"
+    assert bench.alloc_stalls > 0
+    await bench.settle()
+    assert bench.done_lines == 200
+    bench.check()
+
+
+@cocotb.test()
+async def fill_rate(dut):
+    """With translations and memory answering quickly, fills issue at one AR per clock."""
+    bench = Bench(dut, seed=23)
+    await bench.start()
+    rng = random.Random(3)
+    bench.tlb_latency = (2, 2)
+    bench.axi_latency = (100, 100)
+    lines = random_lines(bench, rng, 100)
+    for slot, line_va in lines:
+        bench.allocate(slot, line_va)
+    await bench.settle()
+    cycles = [a[0] for a in bench.ar_log]
+    span = cycles[-1] - cycles[0] + 1
+    assert span <= 110, f"100 ARs took {span} cycles"
+    bench.check()
+
+
+@cocotb.test()
+async def translation_faults(dut):
+    """A translation fault ends the line in ERROR with the flag, without an AR or a record."""
+    bench = Bench(dut, seed=24)
+    await bench.start()
+    rng = random.Random(4)
+    lines = random_lines(bench, rng, 120, pages=8, fault_pages=4)
+    await stream(bench, rng, lines)
+    await bench.settle()
+    faulted = [u for u in bench.updates if u[3] == 1]
+    assert faulted and all(u[2] == LINE_ERROR for u in faulted)
+    assert len([a for a in bench.ar_log if a[1] < 0x80]) == 120 - len(faulted)
+    bench.check()
+
+
+@cocotb.test()
+async def bus_errors(dut):
+    """SLVERR or DECERR on either beat makes the line ERROR, with a LINE_BUS record and a count."""
+    bench = Bench(dut, seed=25)
+    await bench.start()
+    rng = random.Random(5)
+    lines = random_lines(bench, rng, 100)
+    bad = rng.sample(lines, 12)
+    for n, (_, line_va) in enumerate(bad):
+        bench.bus_errors[bench.translate(line_va)] = (n % 2, (RESP_SLVERR, RESP_DECERR)[(n // 2) % 2])
+    bench.fault_ready_chance = 0.5
+    await stream(bench, rng, lines)
+    await bench.settle()
+    assert bench.events[CNT_BUS_ERROR] == 12
+    assert len(bench.records) == 12
+    bench.check()
+
+
+@cocotb.test()
+async def descriptor_client(dut):
+    """Descriptor fetches share the AR channel and get their beats back by ID."""
+    bench = Bench(dut, seed=26)
+    await bench.start()
+    rng = random.Random(6)
+    lines = random_lines(bench, rng, 100)
+    cocotb.start_soon(stream(bench, rng, lines))
+    for n in range(30):
+        arid = 0xC0 | (n & 1)
+        addr = rng.getrandbits(34) << 6
+        bench.fetch_descriptor(arid, addr)
+        while bench.client_current is not None or bench.client_queue or arid in bench.client_open:
+            await RisingEdge(dut.clk)
+    await bench.settle()
+    client_ars = [a for a in bench.ar_log if a[1] >= 0xC0]
+    assert len(client_ars) == 30 and len(bench.client_beats) == 30
+    for (_, arid, addr, _), (rid, data, resp, last) in zip(client_ars, bench.client_beats):
+        assert rid == arid and last == 1 and resp == RESP_OKAY
+        assert data == bench.client_memory[addr >> 6]
+    bench.check()
+
+
+@cocotb.test()
+async def refetches(dut):
+    """A refetch marks the line PENDING, reads the recorded address with ARID 0x80 and rewrites it."""
+    bench = Bench(dut, seed=27)
+    await bench.start()
+    rng = random.Random(7)
+    lines = random_lines(bench, rng, 40)
+    await stream(bench, rng, lines)
+    await bench.settle()
+    xlates_before = len(bench.xlate_log)
+    for slot, line_va in lines[:10]:
+        # The data store lost the line, and memory has moved on since the fill
+        bench.store[slot] = [None, None]
+        pa_line = bench.translate(line_va)
+        bench.versions[pa_line] = 1
+        bench.refetch(slot, line_va)
+        await bench.settle()
+    assert bench.events[CNT_REFETCH] == 10
+    assert len(bench.xlate_log) == xlates_before, "refetch with a recorded address translated"
+    assert len([a for a in bench.ar_log if a[1] == ARID_REFETCH]) == 10
+    bench.check()
+
+
+@cocotb.test()
+async def refetch_translates(dut):
+    """A slot whose fill never issued has no recorded address, so its refetch translates first."""
+    bench = Bench(dut, seed=28)
+    await bench.start()
+    vpn = 0x123456789
+    bench.faults.add(vpn)
+    bench.map_page(vpn, 0x0ABCDEF)
+    bench.allocate(7, (vpn << 5) | 3)
+    await bench.settle()
+    assert bench.updates[-1][2:] == (LINE_ERROR, 1)
+    bench.faults.discard(vpn)
+    bench.refetch(7, (vpn << 5) | 3)
+    await bench.settle()
+    assert any(x[1] == REFETCH_REQUESTER and x[2] == vpn for x in bench.xlate_log)
+    assert bench.updates[-1][2:] == (LINE_READY, 0)
+    bench.check()
+
+
+@cocotb.test()
+async def refetch_waits_for_fill(dut):
+    """A refetch of a slot that a fill still owns waits for that fill to end before PENDING."""
+    bench = Bench(dut, seed=29)
+    await bench.start()
+    vpn = 0x0FEDCBA98
+    bench.map_page(vpn, 0x0555555)
+    bench.axi_latency = (80, 80)
+    bench.allocate(9, vpn << 5)
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    bench.refetch(9, vpn << 5)
+    await bench.settle()
+    states = [u[2] for u in bench.updates]
+    assert states == [LINE_READY, LINE_PENDING, LINE_READY], bench.updates
+    assert [a[1] for a in bench.ar_log] == [0, ARID_REFETCH]
+    bench.check()
+
+
+@cocotb.test()
+async def ar_priority(dut):
+    """With AR held, the refetch goes first, then the descriptor fetch, then fills."""
+    bench = Bench(dut, seed=30)
+    await bench.start()
+    rng = random.Random(10)
+    lines = random_lines(bench, rng, 12)
+    for slot, line_va in lines[:2]:
+        bench.allocate(slot, line_va)
+    await bench.settle()
+    bench.arready_chance = 0.0
+    for slot, line_va in lines[2:]:
+        bench.allocate(slot, line_va)
+    for _ in range(60):
+        await RisingEdge(dut.clk)
+    bench.refetch(*lines[0])
+    bench.fetch_descriptor(0xC0, 0x40)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    first = len(bench.ar_log)
+    bench.arready_chance = 1.0
+    await bench.settle()
+    order = [a[1] for a in bench.ar_log[first:]]
+    # The AR already presented goes first, then the priority order applies
+    assert order[1] == ARID_REFETCH and order[2] == 0xC0, [hex(i) for i in order]
+    bench.check()
+
+
+@cocotb.test()
+async def entry_word_errors(dut):
+    """Single-bit errors in entry fields are corrected; double-bit errors end the line in ERROR."""
+    bench = Bench(dut, seed=31)
+    await bench.start()
+    miss = dut.u_miss
+    vpn = 0x0AAAA5555
+    bench.map_page(vpn, 0x0333333)
+    bench.tlb_latency = (40, 40)
+
+    # Single-bit error in the slot flops of entry 0 while it translates
+    bench.allocate(1, vpn << 5)
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    miss.entry_ref_q[0].value = int(miss.entry_ref_q[0].value) ^ 0x4
+    await bench.settle()
+    assert bench.updates[-1][2:] == (LINE_READY, 0)
+
+    # Double-bit error in the slot flops before the AR: no AR, line ERROR, DATA record
+    ars = len(bench.ar_log)
+    bench.allocate(2, (vpn << 5) | 1)
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    miss.entry_ref_q[0].value = int(miss.entry_ref_q[0].value) ^ 0x11
+    bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, ((vpn << 5) | 1) << 7))
+    bench.expect[2][0]["final"] = (LINE_ERROR, 0)
+    bench.expect[2][0]["pa"] = None
+    await bench.settle()
+    assert len(bench.ar_log) == ars
+    assert bench.events[CNT_META_ERROR] == 1
+
+    # Double-bit error in the line VA word before translation: the record has no address
+    bench.tlb_latency = (3, 3)
+    ram = miss.u_word_ram.mem
+    bench.allocate(3, (vpn << 5) | 2)
+    while 3 not in bench.expect:
+        await RisingEdge(dut.clk)
+    # Entry 0 took the line at this edge and reads its word at the next one
+    ram[0].value = int(ram[0].value) ^ 0x3
+    bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, 0))
+    bench.expect[3][0]["final"] = (LINE_ERROR, 0)
+    bench.expect[3][0]["pa"] = None
+    await bench.settle()
+    assert bench.events[CNT_META_ERROR] == 2
+
+    # Double-bit error in the slot flops after the AR: the beats are dropped, the line is closed
+    # through the copy of the slot in the entry word
+    bench.axi_latency = (40, 40)
+    line_va = (vpn << 5) | 4
+    bench.allocate(4, line_va)
+    while not bench.expect.get(4) or not bench.expect[4][0]["ar_seen"]:
+        await RisingEdge(dut.clk)
+    miss.entry_ref_q[0].value = int(miss.entry_ref_q[0].value) ^ 0x30
+    fills_before = dict(bench.store)
+    bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, line_va << 7))
+    bench.expect[4][0]["final"] = (LINE_ERROR, 0)
+    await bench.settle()
+    assert bench.events[CNT_META_ERROR] == 3
+    assert bench.store == fills_before, "dropped fill wrote the data store"
+    assert bench.updates[-1][1:] == (4, LINE_ERROR, 0)
+    bench.check()
+
+
+@cocotb.test()
+async def refetch_errors(dut):
+    """A refetch that faults in translation or gets a bus error ends its line in ERROR."""
+    bench = Bench(dut, seed=33)
+    await bench.start()
+    vpn = 0x0C0DE0C0D
+    bench.map_page(vpn, 0x0BEEF00)
+    bench.faults.add(vpn)
+    bench.allocate(5, vpn << 5)
+    await bench.settle()
+
+    # No recorded address and the page still faults
+    bench.refetch(5, vpn << 5)
+    await bench.settle()
+    assert bench.updates[-2:] == [bench.updates[-2][:1] + (5, LINE_PENDING, 0),
+                                  bench.updates[-1][:1] + (5, LINE_ERROR, 1)], bench.updates
+
+    # Recorded address, and memory answers the refetch with an error
+    bench.faults.discard(vpn)
+    bench.allocate(6, (vpn << 5) | 1)
+    await bench.settle()
+    bench.bus_errors[bench.translate((vpn << 5) | 1)] = (1, RESP_DECERR)
+    bench.refetch(6, (vpn << 5) | 1)
+    await bench.settle()
+    assert bench.updates[-1][1:] == (6, LINE_ERROR, 0)
+    assert bench.events[CNT_BUS_ERROR] == 1 and bench.events[CNT_REFETCH] == 2
+    assert len(bench.records) == 1
+    bench.check()
+
+
+@cocotb.test()
+async def stress(dut):
+    """Everything at once: back-pressure, faults, bus errors, refetches and descriptor fetches."""
+    bench = Bench(dut, seed=32)
+    await bench.start()
+    rng = random.Random(12)
+    bench.tlb_latency = (1, 60)
+    bench.tlb_ready_chance = 0.7
+    bench.arready_chance = 0.7
+    bench.axi_latency = (1, 200)
+    bench.fault_ready_chance = 0.6
+    lines = random_lines(bench, rng, 256, pages=24, fault_pages=3)
+    for _, line_va in rng.sample(lines, 20):
+        pa_line = bench.translate(line_va)
+        if pa_line is not None:
+            bench.bus_errors[pa_line] = (rng.getrandbits(1), rng.choice((RESP_SLVERR, RESP_DECERR)))
+    done = []
+
+    async def descriptors():
+        for n in range(40):
+            arid = 0xC0 | (n & 1)
+            bench.fetch_descriptor(arid, rng.getrandbits(34) << 6)
+            while bench.client_current is not None or bench.client_queue or arid in bench.client_open:
+                await RisingEdge(dut.clk)
+        done.append(1)
+
+    cocotb.start_soon(descriptors())
+    for round_index in range(4):
+        order = rng.sample(lines, len(lines))
+        await stream(bench, rng, order[:200])
+        for slot, line_va in order[200:215]:
+            while slot in bench.busy_slots():
+                await RisingEdge(dut.clk)
+            bench.refetch(slot, line_va)
+    await bench.settle(limit=100000)
+    while not done:
+        await RisingEdge(dut.clk)
+    await bench.settle()
+    dut._log.info("stress: %d lines, %d ARs, %d refetches, %d bus errors", bench.done_lines,
+                  len(bench.ar_log), bench.events[CNT_REFETCH], bench.events[CNT_BUS_ERROR])
+    assert bench.events[CNT_REFETCH] == 60
+    bench.check()
+
+
+@cocotb.test()
+async def refetch_entry_errors(dut):
+    """The refetch entry corrects single-bit errors, translates again when its address cannot be
+    read, and drops the refetch with a DATA record when its slot and VA cannot be read."""
+    bench = Bench(dut, seed=34)
+    await bench.start()
+    miss = dut.u_miss
+    refetch_ar, refetch_data = 5, 6
+    vpn = 0x0ABCDEF01
+    bench.map_page(vpn, 0x0123456)
+    for slot in range(4):
+        bench.allocate(10 + slot, (vpn << 5) | slot)
+    await bench.settle()
+
+    async def wait_state(state):
+        while int(miss.refetch_state_q.value) != state:
+            await RisingEdge(dut.clk)
+
+    # Single-bit error in the slot and VA word while the refetch runs
+    bench.axi_latency = (30, 30)
+    bench.refetch(10, vpn << 5)
+    await wait_state(refetch_data)
+    miss.refetch_word_q.value = int(miss.refetch_word_q.value) ^ (1 << 3)
+    await bench.settle()
+    assert bench.updates[-1][1:] == (10, LINE_READY, 0)
+
+    # Double-bit error in the recorded address while the refetch waits for the AR channel
+    bench.arready_chance = 0.0
+    bench.allocate(20, (vpn << 5) | 20)
+    for _ in range(30):
+        await RisingEdge(dut.clk)
+    xlates = len(bench.xlate_log)
+    bench.refetch(11, (vpn << 5) | 1)
+    await wait_state(refetch_ar)
+    miss.refetch_pa_q.value = int(miss.refetch_pa_q.value) ^ 0x5
+    bench.arready_chance = 1.0
+    await bench.settle()
+    assert [x[1] for x in bench.xlate_log[xlates:]] == [REFETCH_REQUESTER]
+    assert bench.updates[-1][1:] == (11, LINE_READY, 0)
+    assert bench.events[CNT_META_ERROR] == 0
+
+    # Double-bit error in the slot and VA word with the AR outstanding
+    stored = dict(bench.store)
+    bench.refetch(12, (vpn << 5) | 2)
+    await wait_state(refetch_data)
+    miss.refetch_word_q.value = int(miss.refetch_word_q.value) ^ 0x6
+    bench.expect.pop(12)
+    bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, 0))
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    await bench.settle()
+    assert bench.events[CNT_META_ERROR] == 1
+    assert bench.store == stored, "dropped refetch wrote the data store"
+
+    # The entry is free again
+    bench.refetch(13, (vpn << 5) | 3)
+    await bench.settle()
+    assert bench.updates[-1][1:] == (13, LINE_READY, 0)
+    bench.check()

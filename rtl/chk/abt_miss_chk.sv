@@ -1,0 +1,202 @@
+// Assertions for the miss table and AXI fill engine
+module abt_miss_chk
+  import abt_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    arvalid,
+    input logic                    arready,
+    input logic [AXI_ID_W-1:0]     arid,
+    input logic [AXI_ADDR_W-1:0]   araddr,
+    input logic [7:0]              arlen,
+    input logic [2:0]              arsize,
+    input logic [1:0]              arburst,
+    input logic                    rvalid,
+    input logic                    rready,
+    input logic [AXI_ID_W-1:0]     rid,
+    input logic                    rlast,
+    input logic                    client_ar_valid,
+    input logic                    client_ar_ready,
+    input logic [AXI_ID_W-1:0]     client_ar_id,
+    input logic [AXI_ADDR_W-1:0]   client_ar_addr,
+    input logic [7:0]              client_ar_len,
+    input logic                    client_r_valid,
+    input logic [1:0]              client_r_id_top,
+    input logic                    xlate_req_valid,
+    input logic                    xlate_req_ready,
+    input logic [7:0]              xlate_req_id,
+    input logic [VPN_W-1:0]        xlate_req_vpn,
+    input logic                    xlate_rsp_valid,
+    input logic [7:0]              xlate_rsp_id,
+    input logic                    alloc_valid,
+    input logic                    alloc_ready,
+    input logic [SLOT_W-1:0]       alloc_slot,
+    input logic                    update_valid,
+    input logic [SLOT_W-1:0]       update_slot,
+    input line_state_e             update_state,
+    input logic                    fill_valid,
+    input logic [SLOT_W-1:0]       fill_slot,
+    input logic                    refetch_valid,
+    input logic                    refetch_ready,
+    input logic [SLOT_W-1:0]       refetch_slot,
+    input logic                    fault_valid,
+    input logic                    fault_ready,
+    input fault_rec_t              fault_data
+);
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam int unsigned REQUESTERS = 256;
+  localparam logic [2:0] SIZE_64B = 3'd6;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  logic                   ar_fire;
+  logic                   r_fire;
+  logic                   xlate_req_fire;
+  logic                   alloc_fire;
+  logic [IDS-1:0]         burst_open_q;
+  logic [8:0]             beats_left_q[IDS];
+  logic [REQUESTERS-1:0]  asked_q;
+  logic [CACHE_LINES-1:0] busy_q;
+  logic                   line_id;
+
+  assign ar_fire = arvalid && arready;
+  assign r_fire = rvalid && rready;
+  assign xlate_req_fire = xlate_req_valid && xlate_req_ready;
+  assign alloc_fire = alloc_valid && alloc_ready;
+  assign line_id = !arid[AXI_ID_W-1] || (arid == ARID_REFETCH);
+
+  // Bursts the slave still owes, with their beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_open_q <= '0;
+      asked_q <= '0;
+      busy_q <= '0;
+    end else begin
+      if (r_fire && (beats_left_q[rid] == 9'd1)) begin
+        burst_open_q[rid] <= 1'b0;
+      end
+      if (ar_fire) begin
+        burst_open_q[arid] <= 1'b1;
+      end
+      if (xlate_rsp_valid) begin
+        asked_q[xlate_rsp_id] <= 1'b0;
+      end
+      if (xlate_req_fire) begin
+        asked_q[xlate_req_id] <= 1'b1;
+      end
+      if (update_valid) begin
+        busy_q[update_slot] <= (update_state == LINE_PENDING);
+      end
+      if (alloc_fire) begin
+        busy_q[alloc_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      beats_left_q[rid] <= beats_left_q[rid] - 1'b1;
+    end
+    if (ar_fire) begin
+      beats_left_q[arid] <= {1'b0, arlen} + 9'd1;
+    end
+  end
+
+  // AR channel
+  a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      (arvalid && !arready) |=> (arvalid && $stable(arid) && $stable(araddr) && $stable(arlen)
+                                 && $stable(arsize) && $stable(arburst)));
+  a_ar_size: assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> ((arsize == SIZE_64B) && (arburst == BURST_INCR)));
+  a_ar_line: assert property (@(posedge clk) disable iff (!rst_n)
+      (arvalid && line_id) |-> ((arlen == 8'd1) && (araddr[LINE_OFS_W-1:0] == '0)));
+  a_ar_id_map: assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> (line_id || (arid[AXI_ID_W-1 -: 2] == 2'b11)));
+  a_ar_id_free: assert property (@(posedge clk) disable iff (!rst_n)
+      ar_fire |-> !burst_open_q[arid]);
+
+  // R channel
+  a_r_owed: assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> burst_open_q[rid]);
+  a_r_last: assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> (rlast == (beats_left_q[rid] == 9'd1)));
+  a_rready: assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> rready);
+  a_axi_reset: assert property (@(posedge clk)
+      !rst_n |=> (!arvalid && !rready));
+  a_client_r_id: assert property (@(posedge clk) disable iff (!rst_n)
+      client_r_valid |-> (client_r_id_top == 2'b11));
+
+  // Descriptor client
+  a_client_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      (client_ar_valid && !client_ar_ready) |=> (client_ar_valid && $stable(client_ar_id)
+                                                 && $stable(client_ar_addr) && $stable(client_ar_len)));
+
+  // Translation requests
+  a_xlate_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      (xlate_req_valid && !xlate_req_ready) |=> (xlate_req_valid && $stable(xlate_req_id)
+                                                 && $stable(xlate_req_vpn)));
+  a_xlate_id_free: assert property (@(posedge clk) disable iff (!rst_n)
+      xlate_req_fire |-> !asked_q[xlate_req_id]);
+  a_xlate_rsp_owed: assert property (@(posedge clk) disable iff (!rst_n)
+      xlate_rsp_valid |-> asked_q[xlate_rsp_id]);
+
+  // Lines: a fill or refetch owns its slot from allocation or PENDING until READY or ERROR
+  a_alloc_idle_slot: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire |-> !busy_q[alloc_slot]);
+  a_fill_owned: assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> busy_q[fill_slot]);
+  a_update_owned: assert property (@(posedge clk) disable iff (!rst_n)
+      (update_valid && (update_state != LINE_PENDING)) |-> busy_q[update_slot]);
+  a_update_state: assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> (update_state != LINE_INVALID));
+  a_refetch_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      (refetch_valid && !refetch_ready) |=> (refetch_valid && $stable(refetch_slot)));
+
+  // Fault records
+  a_fault_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      (fault_valid && !fault_ready) |=> (fault_valid && $stable(fault_data)));
+
+endmodule
+
+bind abt_miss abt_miss_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .arid(m_axi_arid),
+    .araddr(m_axi_araddr),
+    .arlen(m_axi_arlen),
+    .arsize(m_axi_arsize),
+    .arburst(m_axi_arburst),
+    .rvalid(m_axi_rvalid),
+    .rready(m_axi_rready),
+    .rid(m_axi_rid),
+    .rlast(m_axi_rlast),
+    .client_ar_valid(client.ar_valid),
+    .client_ar_ready(client.ar_ready),
+    .client_ar_id(client.ar_id),
+    .client_ar_addr(client.ar_addr),
+    .client_ar_len(client.ar_len),
+    .client_r_valid(client.r_valid),
+    .client_r_id_top(client.r_id[AXI_ID_W-1 -: 2]),
+    .xlate_req_valid(xlate.req_valid),
+    .xlate_req_ready(xlate.req_ready),
+    .xlate_req_id(xlate.req_id),
+    .xlate_req_vpn(xlate.req_vpn),
+    .xlate_rsp_valid(xlate.rsp_valid),
+    .xlate_rsp_id(xlate.rsp_id),
+    .alloc_valid(line.alloc_valid),
+    .alloc_ready(line.alloc_ready),
+    .alloc_slot(line.alloc_slot),
+    .update_valid(line.update_valid),
+    .update_slot(line.update_slot),
+    .update_state(line.update_state),
+    .fill_valid(line.fill_valid),
+    .fill_slot(line.fill_slot),
+    .refetch_valid(line.refetch_valid),
+    .refetch_ready(line.refetch_ready),
+    .refetch_slot(line.refetch_slot),
+    .fault_valid(fault_out.valid),
+    .fault_ready(fault_out.ready),
+    .fault_data(fault_out.data)
+);

@@ -1,0 +1,120 @@
+// Closes miss entries that end without a good fill. It takes one entry at a time, reads its
+// word, sets the line ERROR unless a bus error already did, and sends the fault record of a
+// bus error or an uncorrectable entry word. The refetch entry is the candidate above the fills.
+module abt_miss_close
+  import abt_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 128,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned INDEX_W = $clog2(ENTRIES + 1)
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [ENTRIES:0]     request,
+    output logic                 word_read,
+    output logic [ENTRY_W-1:0]   word_entry,
+    output logic [INDEX_W-1:0]   entry,
+    input  logic                 kind_bus,
+    input  logic                 kind_xlate,
+    input  logic                 slot_good,
+    input  logic [SLOT_W-1:0]    slot_flops,
+    input  logic                 word_good,
+    input  logic [SLOT_W-1:0]    word_slot,
+    input  logic [LINE_VA_W-1:0] word_va,
+    output logic                 update_valid,
+    input  logic                 update_ready,
+    output logic [SLOT_W-1:0]    update_slot,
+    output logic                 update_xlate,
+    abt_stream_if.source         fault_out,
+    output logic                 done,
+    output logic                 meta_error
+);
+  typedef enum logic [1:0] {
+    CLOSE_IDLE   = 2'd0,
+    CLOSE_DECODE = 2'd1,
+    CLOSE_SEND   = 2'd2
+  } close_state_e;
+
+  close_state_e       state_q;
+  logic               found;
+  logic [INDEX_W-1:0] pick;
+  logic               start;
+  logic               kind_meta;
+  logic               record_valid_q;
+  fault_rec_t         record_q;
+
+  abt_miss_pick #(
+      .WIDTH(ENTRIES + 1),
+      .ROTATE(1'b0)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(request),
+      .take(start),
+      .found(found),
+      .index(pick)
+  );
+
+  assign start = (state_q == CLOSE_IDLE) && found;
+  assign word_read = start && !pick[ENTRY_W];
+  assign word_entry = pick[ENTRY_W-1:0];
+  assign kind_meta = !kind_bus && !kind_xlate;
+
+  // The entry's word arrives in the decode cycle; an uncorrectable one is counted here
+  // unless it is what closed the entry
+  assign meta_error = (state_q == CLOSE_DECODE) && (!slot_good || !word_good) && !kind_meta;
+
+  assign done = (state_q == CLOSE_SEND)
+                && (!update_valid || update_ready)
+                && (!record_valid_q || fault_out.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= CLOSE_IDLE;
+      entry <= '0;
+      update_valid <= 1'b0;
+      record_valid_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        CLOSE_IDLE: begin
+          if (start) begin
+            entry <= pick;
+            state_q <= CLOSE_DECODE;
+          end
+        end
+        CLOSE_DECODE: begin
+          update_valid <= !kind_bus && (slot_good || word_good);
+          record_valid_q <= !kind_xlate;
+          state_q <= CLOSE_SEND;
+        end
+        CLOSE_SEND: begin
+          if (update_ready) begin
+            update_valid <= 1'b0;
+          end
+          if (fault_out.ready) begin
+            record_valid_q <= 1'b0;
+          end
+          if (done) begin
+            state_q <= CLOSE_IDLE;
+          end
+        end
+        default: state_q <= CLOSE_IDLE;
+      endcase
+    end
+  end
+
+  // The slot comes from the flop copy, or from the entry word when the flops cannot be corrected
+  always_ff @(posedge clk) begin
+    if (state_q == CLOSE_DECODE) begin
+      update_slot <= slot_good ? slot_flops : word_slot;
+      update_xlate <= kind_xlate;
+      record_q <= '0;
+      record_q.kind <= kind_bus ? FAULT_LINE_BUS : FAULT_DATA;
+      record_q.status <= kind_bus ? STATUS_BUS_ERROR : STATUS_DATA_ERROR;
+      record_q.address <= {word_good ? word_va : LINE_VA_W'(0), LINE_OFS_W'(0)};
+    end
+  end
+
+  assign fault_out.valid = record_valid_q;
+  assign fault_out.data = record_q;
+endmodule
