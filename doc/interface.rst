@@ -725,14 +725,17 @@ not when the result is sent:
 * A quad rejected by the descriptor cache (types 0 to 4, and a reserved op)
   makes one record with its WARP_SLOT, BEAT, WARP_ID and DESC_INDEX.
 * A line fill that ends with SLVERR or DECERR makes one FAULT_LINE_BUS record
-  when its second beat arrives, however many quads use the line. WARP_SLOT,
+  when its second beat arrives, however many quads use the line. STATUS is
+  BUS_ERROR. WARP_SLOT,
   BEAT, WARP_ID and DESC_INDEX are zero, because a fill belongs to a line and
   not to one quad. Every quad that uses the line returns BUS_ERROR. A later fill
   of the same line makes a record of its own.
 * A translation fault makes one FAULT_XLATE record when the faulted beat
   reaches result return. PARKED is set when the warp was parked, and then no
   result is sent for that beat. When no park slot was free, PARKED is clear and
-  the beat returns XLATE_FAULT. The beats of a cancelled warp that return
+  the beat returns XLATE_FAULT. ADDRESS, and PARK_ADDR for a parked warp,
+  name the first faulting line of the quad in pass order and, within a pass,
+  in texel order. The beats of a cancelled warp that return
   XLATE_FAULT make no record, because their fault was recorded when the warp
   was parked. Beats of a parked warp that were already in flight are dropped
   and make no record.

@@ -54,6 +54,10 @@ def run_top(build, selected, seed):
 
     runner = get_runner("verilator")
     build_dir = build / "top"
+    # The runner hands sys.path to the simulator as PYTHONPATH
+    for path in (TB / "tests", TB):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
     sources = file_list("rtl/abt_tmu.f", "rtl/chk.f")
     try:
         runner.build(
@@ -91,11 +95,13 @@ def run_top(build, selected, seed):
                 results_xml=str(xml),
                 seed=seed,
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-                extra_env={"PYTHONPATH": f"{TB}:{TB / 'tests'}"},
                 log_file=build_dir / f"{module}.log",
             )
         except Exception as error:
-            outcomes.append((f"top:{module}", False, str(error)))
+            # A checker that stops the simulation still leaves the earlier results
+            if xml.exists():
+                outcomes += parse_results(xml, f"top:{module}")
+            outcomes.append((f"top:{module}", False, str(error).splitlines()[0] if str(error) else "simulator stopped"))
             continue
         outcomes += parse_results(xml, f"top:{module}")
     return outcomes

@@ -4,10 +4,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
 CLOCK_PERIOD_NS = 3.125
+# 3,125 ps does not split into two equal whole steps, so the high phase takes the odd picosecond
+CLOCK_HIGH_NS = 1.563
 
 
 async def start_clock(dut):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns", period_high=CLOCK_HIGH_NS).start())
     await RisingEdge(dut.clk)
 
 
@@ -40,6 +42,7 @@ class Watchdog:
         self.limit = limit
         self.idle = 0
         self.armed = True
+        self.on_expire = None
 
     def kick(self):
         self.idle = 0
@@ -49,4 +52,6 @@ class Watchdog:
             await RisingEdge(self.dut.clk)
             if self.armed:
                 self.idle += 1
+                if self.idle >= self.limit and self.on_expire:
+                    self.on_expire()
                 assert self.idle < self.limit, f"watchdog: no progress for {self.limit} cycles"

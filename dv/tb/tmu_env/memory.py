@@ -46,6 +46,10 @@ class L2Memory(Memory):
         self.outstanding = 0
         self.max_outstanding = 0
         self.r_beats = 0
+        self.first_r_cycle = None
+        self.last_r_cycle = None
+        self.max_fills = 0
+        self.completed = []
         self.cycles = 0
         self.protocol_errors = []
         dut.m_axi_arready.value = 0
@@ -60,6 +64,14 @@ class L2Memory(Memory):
     def reset(self):
         self.pending.clear()
         self.outstanding = 0
+
+    def failed_bursts(self, line_fills):
+        """Completed bursts that ended in an error, line fills or table fetches, in completion order."""
+        return [
+            (cycle, arid, addr)
+            for cycle, arid, addr, resp in self.completed
+            if resp != RESP_OKAY and (arid <= 0x80) == line_fills
+        ]
 
     def add_error(self, base, size, resp=RESP_SLVERR):
         self.error_ranges.append((base, base + size, resp))
@@ -98,11 +110,27 @@ class L2Memory(Memory):
             self.protocol_errors.append(f"AR id {arid:#x} burst {burst} size {size}")
         if addr % size:
             self.protocol_errors.append(f"AR id {arid:#x} address {addr:#x} not aligned")
+        self._check_ar(arid, addr, beats)
         delay = self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
         self.pending.append(Burst(arid, addr, beats, size, self.clock.now + delay, resp=self._resp_for(addr)))
         self.ar_log.append((self.clock.now, arid, addr, beats))
         self.outstanding += 1
         self.max_outstanding = max(self.max_outstanding, self.outstanding)
+
+    def _check_ar(self, arid, addr, beats):
+        # ARID map, burst length per kind and one burst per ID
+        if any(burst.arid == arid for burst in self.pending):
+            self.protocol_errors.append(f"AR id {arid:#x} issued while a burst with that ID is outstanding")
+        if arid <= 0x80:
+            if beats != 2 or addr % 128:
+                self.protocol_errors.append(f"line AR id {arid:#x} address {addr:#x} beats {beats}")
+        elif arid in (0xC0, 0xC1):
+            if beats != 1:
+                self.protocol_errors.append(f"table AR id {arid:#x} beats {beats}")
+        else:
+            self.protocol_errors.append(f"AR id {arid:#x} outside the ARID map")
+        fills = sum(1 for burst in self.pending if burst.arid < 0x80) + (1 if arid < 0x80 else 0)
+        self.max_fills = max(self.max_fills, fills)
 
     def _eligible(self):
         # Bursts of one ID complete in order, bursts of different IDs in any order
@@ -130,8 +158,12 @@ class L2Memory(Memory):
             self.cycles += 1
             if dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1:
                 self.r_beats += 1
+                if self.first_r_cycle is None:
+                    self.first_r_cycle = self.clock.now
+                self.last_r_cycle = self.clock.now
                 current.sent += 1
                 if current.sent == current.beats:
+                    self.completed.append((self.clock.now, current.arid, current.addr, current.resp))
                     self.pending.remove(current)
                     self.outstanding -= 1
                     current = None

@@ -33,6 +33,8 @@ class MmuModel:
         self.faults = {}
         self.pending = []
         self.walk_log = []
+        self.response_log = []
+        self.max_outstanding = 0
         self.protocol_errors = []
         dut.mmu_req_ready.value = 0
         dut.mmu_rsp_valid.value = 0
@@ -100,9 +102,14 @@ class MmuModel:
                     self.protocol_errors.append(f"walk id {walk_id} reused before its response")
                 delay = self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
                 walk = Walk(walk_id, int(dut.mmu_req_vpn.value), self.clock.now + delay)
+                in_flight = self.pending + ([current] if current else [])
+                if any(w.vpn == walk.vpn for w in in_flight):
+                    self.protocol_errors.append(f"second walk for VPN {walk.vpn:#x} while one is outstanding")
+                self.max_outstanding = max(self.max_outstanding, len(in_flight) + 1)
                 self.pending.append(walk)
                 self.walk_log.append((self.clock.now, walk.walk_id, walk.vpn))
-            if dut.mmu_rsp_valid.value == 1 and dut.mmu_rsp_ready.value == 1:
+            if dut.mmu_rsp_valid.value == 1 and dut.mmu_rsp_ready.value == 1 and current is not None:
+                self.response_log.append((self.clock.now, current.walk_id, current.vpn))
                 current = None
             dut.mmu_req_ready.value = int(self.rng.random() < self.req_ready_chance)
             if current is None:

@@ -1,0 +1,352 @@
+"""Model self-checks without a simulator: run "python -m model.selfcheck [quads]" from dv/tb."""
+import math
+import random
+import sys
+import time
+
+from . import tables
+from .fp import f16_bits_to_float, f16_ulp, f32_to_bits, f32_to_f16_bits, fadd, fmul, round_f32
+from .sample import (
+    SAMPLE,
+    SAMPLE_BIAS,
+    SAMPLE_GRAD,
+    SAMPLE_LOD,
+    Geometry,
+    face_vector,
+    log2_q88,
+    map_index,
+    plan_lane,
+    reduce,
+    seam,
+    select_face,
+)
+from .texture import (
+    ADDR_MIRROR,
+    ADDR_WRAP,
+    BC1,
+    BC2,
+    BC3,
+    BC4,
+    BC5,
+    MIP_LINEAR,
+    MIP_NEAREST,
+    MIP_NONE,
+    R32F,
+    RG16F,
+    RGB10A2,
+    RGBA8,
+    RGBA16F,
+    SRGB_FORMATS,
+    VIEW_2D,
+    VIEW_2D_ARRAY,
+    VIEW_CUBE,
+    Descriptor,
+    Sampler,
+    element_address,
+    level_offsets,
+)
+from .tmu import OK, Registers, SparseMemory, TmuModel
+
+checks = 0
+
+
+def check(condition, message):
+    global checks
+    checks += 1
+    if not condition:
+        raise AssertionError(message)
+
+
+def check_examples():
+    # layout example
+    desc = Descriptor(base=0, fmt=RGBA8, width=20, height=10, levels=3)
+    offsets, stride = level_offsets(desc)
+    check(offsets == [0, 1152, 1664] and stride == 1792, f"layout {offsets} {stride}")
+
+    # 1x1 level examples
+    def column(s, mode, linear):
+        fixed = reduce(reduce(math.floor(s * 2**24), mode, False), mode, False)
+        u = (fixed * 1) >> 16
+        if not linear:
+            return u >> 8, None
+        u1 = u - 128
+        return u1 >> 8, u1 & 255
+
+    check(column(0.5, ADDR_WRAP, True) == (0, 0), "wrap 0.5")
+    check(column(0.0, ADDR_WRAP, True) == (-1, 128), "wrap 0.0")
+    check(map_index(-1, 1, ADDR_WRAP) == 0, "wrap -1 on 1x1")
+    check(column(1.25, ADDR_MIRROR, True) == (0, 192), "mirror 1.25")
+    check(map_index(1, 1, ADDR_MIRROR) == 0, "mirror 1 on 1x1")
+
+    # level of detail example
+    desc = Descriptor(width=256, height=256, levels=9)
+    samp = Sampler(max_aniso=16, mip_mode=MIP_LINEAR)
+    geom = Geometry(0.5, 0.5, 1 / 64, 0.0, 1 / 256, 0.0, 0, False)
+    plan = plan_lane(SAMPLE, desc, samp, geom, 0.0)
+    check(plan.count == 4 and plan.lam == 0 and plan.major_x, f"lod example {plan}")
+
+    # MIP_NEAREST keeps an exact half on the finer level
+    samp = Sampler(mip_mode=MIP_NEAREST, lod_bias=128 + 256)
+    plan = plan_lane(SAMPLE_LOD, desc, samp, geom, 0.0)
+    check(plan.level == 1, f"mip nearest half {plan}")
+    samp = Sampler(mip_mode=MIP_NEAREST, lod_bias=129 + 256)
+    check(plan_lane(SAMPLE_LOD, desc, samp, geom, 0.0).level == 2, "mip nearest above half")
+
+
+def check_tables():
+    for k in range(128):
+        exact = 256 * math.log2(1 + k / 128) + 0.5
+        check(abs(exact - round(exact)) > 1e-6 or exact == round(exact), f"T_log {k} too close to a tie")
+    check(tables.T_LOG[0] == 0 and tables.T_LOG[64] == 150, "T_log values")
+    for n in range(1, 17):
+        check(log2_q88(float(n)) == tables.LOGK[n], f"LOGK[{n}]")
+    check(f32_to_bits(tables.ONE_THIRD) == 0x3EAAAAAB, "one third")
+    check(all(f32_to_bits(tables.UNORM8[v]) == f32_to_bits(v / 255) for v in range(256)), "UNORM8 equals float32(v/255)")
+    check(tables.AVERAGE[1] == 1.0 and tables.PROBE[1][1] == 0, "N = 1 tables")
+    check(tables.PROBE[3][1] == -16384 and tables.PROBE[3][3] == 16384, "P[3]")
+    for k in range(128):
+        check(abs(tables.T_RCP_F32[k] * (1 + (2 * k + 1) / 256) - 1) < 2**-15, f"T_rcp {k}")
+    # FP32 and FP16 conventions
+    check(fmul(2.0**-100, 2.0**-30) == 0.0, "product flush")
+    check(math.copysign(1.0, fmul(-(2.0**-100), 2.0**-30)) < 0, "signed flush")
+    check(fadd(1.0, 2.0**-24) == 1.0 and fadd(1.0, 3 * 2.0**-24) == 1.0 + 2.0**-22, "RNE add")
+    check(f32_to_f16_bits(65520.0) == 0x7C00 and f32_to_f16_bits(65519.0) == 0x7BFF, "FP16 overflow")
+    check(f32_to_f16_bits(2.0**-25) == 0 and f32_to_f16_bits(1.5 * 2.0**-25) == 1, "FP16 denormal rounding")
+    check(f32_to_f16_bits(math.nan) == 0x7E00, "FP16 NaN")
+    check_conversions_against_numpy()
+
+
+def check_conversions_against_numpy():
+    import numpy as np
+
+    rng = random.Random(3)
+    values = [rng.uniform(-1, 1) * 2.0 ** rng.randint(-160, 135) for _ in range(20000)]
+    values += [2.0**128 - 2.0**103, 2.0**128 - 2.0**104, 65519.999, 65520.0, 2.0**-25, 3 * 2.0**-26]
+    with np.errstate(over="ignore"):
+        for value in values:
+            expected = float(np.float32(value))
+            check(round_f32(value) == expected, f"binary32 rounding of {value!r}")
+            single = np.float32(value)
+            half = int(np.array([single], dtype=np.float32).astype(np.float16).view(np.uint16)[0])
+            check(f32_to_f16_bits(float(single)) == half, f"binary16 rounding of {float(single)!r}")
+    for bits in range(0, 0x10000, 7):
+        value = f16_bits_to_float(bits)
+        reference = float(np.array([bits], dtype=np.uint16).view(np.float16)[0])
+        check(value == reference or (value != value and reference != reference), f"FP16 {bits:#06x}")
+
+
+def face_to_direction(face, sc, tc, m):
+    # face_vector is a signed permutation, so its inverse is its transpose
+    basis = [face_vector(face, *unit) for unit in ((1.0, 0.0, 0.0), (0.0, 1.0, 0.0), (0.0, 0.0, 1.0))]
+    target = (sc, tc, m)
+    return tuple(sum(basis[axis][row] * target[row] for row in range(3)) for axis in range(3))
+
+
+def texel_of_direction(direction, size):
+    face = select_face(*direction)
+    sc, tc, m = face_vector(face, *direction)
+    return face, math.floor((sc / m + 1) / 2 * size), math.floor((tc / m + 1) / 2 * size)
+
+
+def check_seams():
+    epsilon = 1e-6
+    for size in (1, 2, 5, 8):
+        for face in range(6):
+            for k in range(size):
+                centre = 2 * (k + 0.5) / size - 1
+                for i, j, sc, tc in (
+                    (-1, k, -1 - epsilon, centre),
+                    (size, k, 1 + epsilon, centre),
+                    (k, -1, centre, -1 - epsilon),
+                    (k, size, centre, 1 + epsilon),
+                ):
+                    expected = texel_of_direction(face_to_direction(face, sc, tc, 1.0), size)
+                    check(seam(face, i, j, size) == expected, f"seam face {face} ({i},{j}) size {size}")
+
+
+FORMATS = [RGBA8, RGB10A2, RG16F, RGBA16F, R32F, BC1, BC2, BC3, BC4, BC5]
+
+
+def random_texture(rng, memory, base, fmt, srgb, view, width, height, layers, levels, finite=True):
+    desc = Descriptor(base=base, fmt=fmt, srgb=srgb, view=view, width=width, height=height, layers=layers, levels=levels)
+    _, stride = level_offsets(desc)
+    size = stride * layers
+    data = bytearray(rng.getrandbits(8) for _ in range(size))
+    if finite:
+        step = 8 if fmt == RGBA16F else 4
+        for offset in range(0, size, step):
+            if fmt in (RG16F, RGBA16F):
+                for half in range(offset, offset + step, 2):
+                    # keep the FP16 exponent below 31, and magnitudes modest
+                    data[half + 1] = (data[half + 1] & 0x83) | (rng.randint(8, 18) << 2)
+            elif fmt == R32F:
+                data[offset + 3] = (data[offset + 3] & 0x80) | rng.randint(0x38, 0x41)
+    memory.write(base, bytes(data))
+    memory.map(base, base, (size + 4095) // 4096 * 4096)
+    return desc
+
+
+def random_sampler(rng, cube):
+    mip = rng.choice([MIP_NONE, MIP_NEAREST, MIP_LINEAR])
+    min_lod = rng.randint(0, 256)
+    return Sampler(
+        mag_linear=rng.randint(0, 1),
+        min_linear=rng.randint(0, 1),
+        mip_mode=mip,
+        address_u=rng.randint(0, 3),
+        address_v=rng.randint(0, 3),
+        max_aniso=rng.randint(1, 16),
+        lod_bias=rng.randint(-512, 512),
+        min_lod=min_lod,
+        max_lod=rng.randint(min_lod, 15 * 256),
+        border=tuple(f32_to_f16_bits(rng.uniform(-2, 2)) for _ in range(4)),
+    )
+
+
+class QuadBeat:
+    def __init__(self, **fields):
+        self.warp_id = 0
+        self.beat = 0
+        self.__dict__.update(fields)
+
+
+def random_beat(rng, op, cube):
+    x0, y0 = rng.uniform(-1.5, 2.5), rng.uniform(-1.5, 2.5)
+    if cube:
+        x0, y0 = rng.uniform(-1, 1), rng.uniform(-1, 1)
+    scale = 2.0 ** rng.uniform(-9, 0)
+    angle = rng.uniform(0, 2 * math.pi)
+    stretch = 2.0 ** rng.uniform(0, 4)
+    dx = (scale * stretch * math.cos(angle), scale * stretch * math.sin(angle))
+    dy = (-scale * math.sin(angle), scale * math.cos(angle))
+    s = [x0, x0 + dx[0], x0 + dy[0], x0 + dx[0] + dy[0]]
+    t = [y0, y0 + dx[1], y0 + dy[1], y0 + dx[1] + dy[1]]
+    r = [rng.uniform(-0.6, 4.6) for _ in range(4)]
+    if cube:
+        z0 = rng.choice([-1, 1]) * rng.uniform(0.3, 1)
+        r = [z0 + rng.uniform(-0.05, 0.05) for _ in range(4)]
+    lod = [rng.uniform(-2, 8) for _ in range(4)]
+    grad = [[dx[0], dx[1], rng.uniform(-0.1, 0.1), dy[0], dy[1], rng.uniform(-0.1, 0.1)] for _ in range(4)]
+    return QuadBeat(op=op, desc_index=0, samp_index=0, lane_mask=rng.randint(1, 15), s=s, t=t, r=r, lod=lod, grad=grad)
+
+
+def allowed_error(fmt, srgb, channel, exact):
+    if fmt in (RGBA8, BC1, BC2, BC3, BC4, BC5) and not (srgb and channel < 3):
+        return 1 / 255
+    return 2 * f16_ulp(exact)
+
+
+def check_accuracy(quads, seed):
+    rng = random.Random(seed)
+    counts = set()
+    worst = {}
+    done = 0
+    while done < quads:
+        memory = SparseMemory()
+        fmt = rng.choice(FORMATS)
+        srgb = int(fmt in SRGB_FORMATS and rng.random() < 0.5)
+        view = rng.choice([VIEW_2D, VIEW_2D_ARRAY, VIEW_CUBE])
+        if view == VIEW_CUBE:
+            width = height = rng.choice([1, 2, 3, 8, 16, 33])
+            layers = 6
+        else:
+            width, height = rng.randint(1, 70), rng.randint(1, 70)
+            layers = rng.randint(1, 4) if view == VIEW_2D_ARRAY else 1
+        levels = rng.randint(1, max(width, height).bit_length())
+        desc = random_texture(rng, memory, 0x10000, fmt, srgb, view, width, height, layers, levels)
+        samp = random_sampler(rng, view == VIEW_CUBE)
+        memory.write(0x1000, desc.to_bytes())
+        memory.write(0x2000, samp.to_bytes())
+        model = TmuModel(memory, Registers(0x1000, 1, 0x2000, 1))
+        for _ in range(8):
+            beat = random_beat(rng, rng.choice([SAMPLE, SAMPLE_BIAS, SAMPLE_LOD, SAMPLE_GRAD]), view == VIEW_CUBE)
+            prediction = model.predict(beat)
+            check(prediction.status == OK, f"status {prediction.status}")
+            for lane in prediction.lanes:
+                if lane is None:
+                    continue
+                counts.add(lane.plan.count)
+                for channel in range(4):
+                    h = f16_bits_to_float(lane.fp16[channel])
+                    f = lane.exact[channel]
+                    bound = allowed_error(fmt, srgb, channel, f)
+                    error = abs(h - f)
+                    key = (fmt, srgb and channel < 3)
+                    worst[key] = max(worst.get(key, 0.0), error / bound)
+                    check(error <= bound, f"accuracy {fmt} srgb {srgb} channel {channel}: {h} vs {f}, {lane.plan}")
+            done += 1
+    return counts, worst
+
+
+def check_prediction():
+    memory = SparseMemory()
+    desc = Descriptor(base=0x40000, fmt=RGBA8, width=16, height=8, levels=1)
+    texels = {}
+    for y in range(8):
+        for x in range(16):
+            va, _ = element_address(desc, 0, 0, x, y)
+            value = (x * 16 + y) | (x << 8) | (y << 16) | (0xFF << 24)
+            texels[(x, y)] = value
+            memory.write(va, value.to_bytes(4, "little"))
+    memory.map(0x40000, 0x40000, 4096)
+    memory.write(0x1000, desc.to_bytes())
+    memory.write(0x2000, Sampler().to_bytes())
+    model = TmuModel(memory, Registers(0x1000, 1, 0x2000, 1))
+    for x, y in ((0, 0), (15, 7), (9, 3)):
+        s = [(x + 0.5) / 16] * 4
+        t = [(y + 0.5) / 8] * 4
+        beat = QuadBeat(op=SAMPLE_LOD, desc_index=0, samp_index=0, lane_mask=0xF, s=s, t=t, r=[0.0] * 4, lod=[0.0] * 4)
+        prediction = model.predict(beat)
+        expected = texels[(x, y)]
+        lane = prediction.data & ((1 << 64) - 1)
+        for channel in range(4):
+            code = (expected >> (8 * channel)) & 0xFF
+            check((lane >> (16 * channel)) & 0xFFFF == f32_to_f16_bits(tables.UNORM8[code]), f"texel {x},{y}")
+    # unmapped texture page faults, empty mask is a null quad
+    memory.pages.clear()
+    beat.lane_mask = 1
+    check(model.predict(beat).status == 3, "translation fault")
+    beat.lane_mask = 0
+    check(model.predict(beat).status == OK and model.predict(beat).data == 0, "null quad")
+
+
+def check_encoding():
+    rng = random.Random(7)
+    for _ in range(200):
+        desc = Descriptor(
+            base=rng.getrandbits(41) << 7, fmt=rng.randint(0, 15), srgb=rng.randint(0, 1), view=rng.randint(0, 3),
+            valid=rng.randint(0, 1), width=rng.randint(1, 16384), height=rng.randint(1, 16384),
+            layers=rng.randint(1, 2048), levels=rng.randint(1, 16),
+        )
+        check(Descriptor.decode(desc.encode()) == desc, "descriptor round trip")
+        samp = random_sampler(rng, False)
+        check(Sampler.decode(samp.encode()) == samp, "sampler round trip")
+    check(Descriptor(width=16, height=4, levels=5).is_valid(), "levels limit")
+    check(not Descriptor(width=16, height=4, levels=6).is_valid(), "levels beyond limit")
+    check(not Descriptor(fmt=RG16F, srgb=1).is_valid(), "srgb on RG16F")
+    check(not Descriptor(view=VIEW_CUBE, width=4, height=4, layers=5, levels=1).is_valid(), "cube layers")
+    check(not Sampler(max_aniso=0).is_valid() and not Sampler(max_aniso=17).is_valid(), "max_aniso")
+    check(not Sampler(min_lod=5, max_lod=4).is_valid(), "min above max")
+
+
+def main(argv):
+    quads = int(argv[1]) if len(argv) > 1 else 3000
+    start = time.time()
+    check_examples()
+    check_tables()
+    check_seams()
+    check_encoding()
+    check_prediction()
+    counts, worst = check_accuracy(quads, seed=11)
+    missing = set(range(1, 17)) - counts
+    # a short run need not reach every probe count
+    check(not missing or quads < 1000, f"probe counts never reached: {sorted(missing)}")
+    for (fmt, srgb_channel), ratio in sorted(worst.items()):
+        name = ["RGBA8", "RGB10A2", "RG16F", "RGBA16F", "R32F", "BC1", "BC2", "BC3", "BC4", "BC5"][fmt]
+        print(f"accuracy {name}{' sRGB colour' if srgb_channel else ''}: worst error {ratio:.3f} of the bound")
+    print(f"model self-check passed: {checks} checks, {quads} random quads, {time.time() - start:.1f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
