@@ -1,4 +1,8 @@
-// Placeholder until the unit lands
+// Cube front: gives LOD the same per-lane coordinates, derivatives and layer for every view.
+// Inputs are cleaned, then 2D and 2D-array quads take s, t, the layer from r and the
+// derivatives the op asks for, while cube lanes get their face, face coordinates and
+// face-space derivatives. Every quad takes the cube latency so that order is kept, and a
+// skid buffer behind the stalling pipeline registers the output handshake.
 module abt_cube
   import abt_pkg::*;
 (
@@ -7,7 +11,273 @@ module abt_cube
     abt_stream_if.sink   quad_in,
     abt_stream_if.source quad_out
 );
-  assign quad_in.ready = 1'b0;
-  assign quad_out.valid = 1'b0;
-  assign quad_out.data = '0;
+  localparam int unsigned LATENCY = 20;
+  localparam int unsigned DIFF_READY = 3;
+  localparam int unsigned DELAY_STAGES = LATENCY - DIFF_READY;
+  localparam int unsigned DELAY_DEPTH = 32;
+  localparam int unsigned DELAY_PTR_W = $clog2(DELAY_DEPTH);
+  localparam logic [FP32_W-1:0] FP32_ZERO = '0;
+
+  // Coarse differences of the direction, lane 1 minus lane 0 along x and lane 2 minus lane 0 along y
+  typedef enum int unsigned {
+    DIFF_SX = 0,
+    DIFF_TX = 1,
+    DIFF_RX = 2,
+    DIFF_SY = 3,
+    DIFF_TY = 4,
+    DIFF_RY = 5
+  } diff_e;
+  localparam int unsigned DIFFS = 6;
+
+  typedef enum int unsigned {
+    GRAD_DSDX = 0,
+    GRAD_DTDX = 1,
+    GRAD_DRDX = 2,
+    GRAD_DSDY = 3,
+    GRAD_DTDY = 4,
+    GRAD_DRDY = 5
+  } grad_e;
+
+  typedef enum int unsigned {
+    AXIS_S = 0,
+    AXIS_T = 1,
+    AXIS_R = 2
+  } axis_e;
+
+  quad_dsc_t                         in_quad;
+  quad_face_t                        entry;
+  logic                              entry_from_diff;
+  logic                              advance;
+  logic                              skid_ready;
+  logic [LATENCY-1:0]                stage_valid;
+  quad_face_t                        band [DIFF_READY];
+  logic [DELAY_PTR_W-1:0]            delay_write_ptr;
+  quad_face_t                        delay_out;
+  logic [DIFF_READY-1:0]             from_diff;
+  logic [DIFFS-1:0][FP32_W-1:0]      diff_a;
+  logic [DIFFS-1:0][FP32_W-1:0]      diff_b;
+  logic [DIFFS-1:0][FP32_W-1:0]      diff;
+  logic [LANES-1:0][LAYER_W-1:0]     array_layer;
+  logic [LANES-1:0][1:0][FP32_W-1:0] entry_grad_r;
+  logic [LANES-1:0][1:0][FP32_W-1:0] grad_r [DIFF_READY];
+  logic [FP32_W-1:0]                 s3_diff_rx;
+  logic [FP32_W-1:0]                 s3_diff_ry;
+  quad_face_t                        exit_quad;
+  logic                              exit_cube;
+
+  assign in_quad = quad_in.data;
+  assign advance = skid_ready;
+  assign quad_in.ready = advance;
+
+  // NaN to +0.0 and denormal to zero of the same sign
+  function automatic logic [FP32_W-1:0] clean(input logic [FP32_W-1:0] value);
+    if (value[30:23] == 8'hFF && value[22:0] != '0) begin
+      clean = FP32_ZERO;
+    end else if (value[30:23] == '0) begin
+      clean = {value[31], 31'd0};
+    end else begin
+      clean = value;
+    end
+  endfunction
+
+  // A NaN difference such as inf - inf reads as +0.0
+  function automatic logic [FP32_W-1:0] drop_nan(input logic [FP32_W-1:0] value);
+    if (value[30:23] == 8'hFF && value[22:0] != '0) begin
+      drop_nan = FP32_ZERO;
+    end else begin
+      drop_nan = value;
+    end
+  endfunction
+
+  // Entry: copy the quad and choose each lane's derivatives
+  always_comb begin
+    entry = '0;
+    entry.id = in_quad.req.id;
+    entry.op = in_quad.req.op;
+    entry.null_quad = in_quad.req.null_quad;
+    entry.status = in_quad.req.status;
+    entry.desc_entry = in_quad.desc_entry;
+    entry.samp_entry = in_quad.samp_entry;
+    entry.tex = in_quad.tex;
+    entry.samp = in_quad.samp;
+    entry_from_diff = (in_quad.req.op == OP_SAMPLE) || (in_quad.req.op == OP_SAMPLE_BIAS);
+    entry_grad_r = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      entry.lane[lane].s = clean(in_quad.req.lane[lane].s);
+      entry.lane[lane].t = clean(in_quad.req.lane[lane].t);
+      entry.lane[lane].lod = clean(in_quad.req.lane[lane].lod);
+      entry.lane[lane].layer = (in_quad.tex.view == VIEW_2D_ARRAY) ? array_layer[lane] : '0;
+      if (in_quad.req.op == OP_SAMPLE_GRAD) begin
+        entry.lane[lane].dsdx = clean(in_quad.req.lane[lane].grad[GRAD_DSDX]);
+        entry.lane[lane].dtdx = clean(in_quad.req.lane[lane].grad[GRAD_DTDX]);
+        entry.lane[lane].dsdy = clean(in_quad.req.lane[lane].grad[GRAD_DSDY]);
+        entry.lane[lane].dtdy = clean(in_quad.req.lane[lane].grad[GRAD_DTDY]);
+        entry_grad_r[lane][0] = clean(in_quad.req.lane[lane].grad[GRAD_DRDX]);
+        entry_grad_r[lane][1] = clean(in_quad.req.lane[lane].grad[GRAD_DRDY]);
+      end
+    end
+  end
+
+  // Array layer per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_layer
+    abt_cube_layer u_layer (
+        .r(in_quad.req.lane[lane].r),
+        .layers_m1(in_quad.tex.layers_m1),
+        .layer(array_layer[lane])
+    );
+  end
+
+  // Quad differences, ready at stage 3
+  assign diff_a[DIFF_SX] = clean(in_quad.req.lane[1].s);
+  assign diff_a[DIFF_TX] = clean(in_quad.req.lane[1].t);
+  assign diff_a[DIFF_RX] = clean(in_quad.req.lane[1].r);
+  assign diff_a[DIFF_SY] = clean(in_quad.req.lane[2].s);
+  assign diff_a[DIFF_TY] = clean(in_quad.req.lane[2].t);
+  assign diff_a[DIFF_RY] = clean(in_quad.req.lane[2].r);
+  assign diff_b[DIFF_SX] = clean(in_quad.req.lane[0].s);
+  assign diff_b[DIFF_TX] = clean(in_quad.req.lane[0].t);
+  assign diff_b[DIFF_RX] = clean(in_quad.req.lane[0].r);
+  assign diff_b[DIFF_SY] = clean(in_quad.req.lane[0].s);
+  assign diff_b[DIFF_TY] = clean(in_quad.req.lane[0].t);
+  assign diff_b[DIFF_RY] = clean(in_quad.req.lane[0].r);
+
+  for (genvar index = 0; index < DIFFS; index++) begin : g_diff
+    abt_cube_fadd u_sub (
+        .clk(clk),
+        .enable(advance),
+        .subtract(1'b1),
+        .a(diff_a[index]),
+        .b(diff_b[index]),
+        .sum(diff[index])
+    );
+  end
+
+  // Stage registers; the differences join the band at stage 3
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else if (advance) begin
+      stage_valid <= {stage_valid[LATENCY-2:0], quad_in.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      band[0] <= entry;
+      from_diff[0] <= entry_from_diff;
+      grad_r[0] <= entry_grad_r;
+      for (int stage = 1; stage < DIFF_READY; stage++) begin
+        from_diff[stage] <= from_diff[stage-1];
+        grad_r[stage] <= grad_r[stage-1];
+      end
+      for (int stage = 1; stage < DIFF_READY; stage++) begin
+        band[stage] <= band[stage-1];
+      end
+      if (from_diff[DIFF_READY-2]) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          band[DIFF_READY-1].lane[lane].dsdx <= drop_nan(diff[DIFF_SX]);
+          band[DIFF_READY-1].lane[lane].dtdx <= drop_nan(diff[DIFF_TX]);
+          band[DIFF_READY-1].lane[lane].dsdy <= drop_nan(diff[DIFF_SY]);
+          band[DIFF_READY-1].lane[lane].dtdy <= drop_nan(diff[DIFF_TY]);
+        end
+      end
+      s3_diff_rx <= drop_nan(diff[DIFF_RX]);
+      s3_diff_ry <= drop_nan(diff[DIFF_RY]);
+    end
+  end
+
+  // The band waits for the cube lanes in a RAM from stage 3 to the exit. A read issued
+  // with every advance returns the entry written DELAY_STAGES - 1 advances earlier, and
+  // the read data holds while the pipeline stalls.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay_write_ptr <= '0;
+    end else if (advance) begin
+      delay_write_ptr <= delay_write_ptr + 1'b1;
+    end
+  end
+
+  abt_ram_1r1w #(
+      .DEPTH(DELAY_DEPTH),
+      .WIDTH($bits(quad_face_t))
+  ) u_delay (
+      .clk(clk),
+      .read(advance),
+      .raddr(delay_write_ptr - DELAY_PTR_W'(DELAY_STAGES - 1)),
+      .rdata(delay_out),
+      .write(advance),
+      .waddr(delay_write_ptr),
+      .wdata(band[DIFF_READY-1])
+  );
+
+  // Cube faces per lane
+  logic [LANES-1:0][FP32_W-1:0] face_s;
+  logic [LANES-1:0][FP32_W-1:0] face_t;
+  logic [LANES-1:0][FP32_W-1:0] face_dsdx;
+  logic [LANES-1:0][FP32_W-1:0] face_dtdx;
+  logic [LANES-1:0][FP32_W-1:0] face_dsdy;
+  logic [LANES-1:0][FP32_W-1:0] face_dtdy;
+  logic [LANES-1:0][2:0]        face_index;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_face
+    logic [2:0][FP32_W-1:0] direction;
+    logic [2:0][FP32_W-1:0] deriv_x;
+    logic [2:0][FP32_W-1:0] deriv_y;
+
+    assign direction[AXIS_S] = entry.lane[lane].s;
+    assign direction[AXIS_T] = entry.lane[lane].t;
+    assign direction[AXIS_R] = clean(in_quad.req.lane[lane].r);
+    assign deriv_x[AXIS_S] = band[DIFF_READY-1].lane[lane].dsdx;
+    assign deriv_x[AXIS_T] = band[DIFF_READY-1].lane[lane].dtdx;
+    assign deriv_x[AXIS_R] = from_diff[DIFF_READY-1] ? s3_diff_rx : grad_r[DIFF_READY-1][lane][0];
+    assign deriv_y[AXIS_S] = band[DIFF_READY-1].lane[lane].dsdy;
+    assign deriv_y[AXIS_T] = band[DIFF_READY-1].lane[lane].dtdy;
+    assign deriv_y[AXIS_R] = from_diff[DIFF_READY-1] ? s3_diff_ry : grad_r[DIFF_READY-1][lane][1];
+
+    abt_cube_face u_face (
+        .clk(clk),
+        .enable(advance),
+        .direction(direction),
+        .deriv_x(deriv_x),
+        .deriv_y(deriv_y),
+        .s(face_s[lane]),
+        .t(face_t[lane]),
+        .dsdx(face_dsdx[lane]),
+        .dtdx(face_dtdx[lane]),
+        .dsdy(face_dsdy[lane]),
+        .dtdy(face_dtdy[lane]),
+        .face(face_index[lane])
+    );
+  end
+
+  // Exit: cube lanes take the face results, other quads leave as they came
+  assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);
+
+  always_comb begin
+    exit_quad = delay_out;
+    if (exit_cube) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        exit_quad.lane[lane].s = face_s[lane];
+        exit_quad.lane[lane].t = face_t[lane];
+        exit_quad.lane[lane].dsdx = face_dsdx[lane];
+        exit_quad.lane[lane].dtdx = face_dtdx[lane];
+        exit_quad.lane[lane].dsdy = face_dsdy[lane];
+        exit_quad.lane[lane].dtdy = face_dtdy[lane];
+        exit_quad.lane[lane].layer = LAYER_W'(face_index[lane]);
+      end
+    end
+  end
+
+  abt_skid #(
+      .payload_t(quad_face_t)
+  ) u_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stage_valid[LATENCY-1]),
+      .in_ready(skid_ready),
+      .in_data(exit_quad),
+      .out_valid(quad_out.valid),
+      .out_ready(quad_out.ready),
+      .out_data(quad_out.data)
+  );
 endmodule

@@ -1,0 +1,17 @@
+rtl/abt_pkg.sv
+rtl/units/abt_lod_tables_pkg.sv
+rtl/units/abt_cube_tables_pkg.sv
+rtl/if/abt_stream_if.sv
+rtl/lib/abt_skid.sv
+rtl/lib/abt_ram_1r1w.sv
+rtl/units/abt_cube_fadd.sv
+rtl/units/abt_cube_layer.sv
+rtl/units/abt_cube_fmul.sv
+rtl/units/abt_cube_recip.sv
+rtl/units/abt_cube_face.sv
+rtl/units/abt_cube.sv
+rtl/units/abt_lod_log2.sv
+rtl/units/abt_lod_lane.sv
+rtl/units/abt_lod.sv
+rtl/chk/abt_cube_chk.sv
+rtl/chk/abt_lod_chk.sv

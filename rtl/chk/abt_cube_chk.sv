@@ -1,0 +1,117 @@
+// Checker bound into abt_cube: handshake, order and face-output invariants
+module abt_cube_chk
+  import abt_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       in_valid,
+    input logic       in_ready,
+    // Only the order fields of the input are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input quad_dsc_t  in_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       out_valid,
+    input logic       out_ready,
+    input quad_face_t out_data
+);
+  localparam int unsigned DEPTH = 32;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  typedef struct packed {
+    quad_id_t id;
+    op_e      op;
+    logic     null_quad;
+    status_e  status;
+  } order_t;
+
+  logic             in_fire;
+  logic             out_fire;
+  order_t           order [DEPTH];
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W:0]   count;
+  order_t           head;
+
+  assign in_fire = in_valid && in_ready;
+  assign out_fire = out_valid && out_ready;
+  assign head = order[read_ptr];
+
+  // Quads in flight, in order of acceptance
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      count <= '0;
+    end else begin
+      if (in_fire) begin
+        order[write_ptr] <= '{id: in_data.req.id, op: in_data.req.op, null_quad: in_data.req.null_quad, status: in_data.req.status};
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (out_fire) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      count <= count + (PTR_W + 1)'(in_fire) - (PTR_W + 1)'(out_fire);
+    end
+  end
+
+  a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(out_data));
+
+  a_ready_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(in_ready) && !$isunknown(out_valid));
+
+  // Twenty register stages and the two skid entries hold at most 22 quads
+  a_in_flight: assert property (@(posedge clk) disable iff (!rst_n)
+      count <= (PTR_W + 1)'(22));
+
+  a_no_spurious_output: assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> count != '0);
+
+  a_order: assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_data.id == head.id && out_data.op == head.op
+          && out_data.null_quad == head.null_quad && out_data.status == head.status);
+
+  function automatic logic is_nan(input logic [FP32_W-2:0] magnitude);
+    is_nan = (magnitude > 31'h7F80_0000);
+  endfunction
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // Inputs are cleaned and NaN differences read as +0.0, so no NaN reaches LOD
+    a_no_nan: assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid |-> !is_nan(out_data.lane[lane].s[FP32_W-2:0]) && !is_nan(out_data.lane[lane].t[FP32_W-2:0])
+            && !is_nan(out_data.lane[lane].lod[FP32_W-2:0]) && !is_nan(out_data.lane[lane].dsdx[FP32_W-2:0])
+            && !is_nan(out_data.lane[lane].dtdx[FP32_W-2:0]) && !is_nan(out_data.lane[lane].dsdy[FP32_W-2:0])
+            && !is_nan(out_data.lane[lane].dtdy[FP32_W-2:0]));
+
+    a_layer_range: assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid && out_data.tex.view != VIEW_CUBE |-> out_data.lane[lane].layer <= out_data.tex.layers_m1);
+
+    a_layer_face: assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid && out_data.tex.view == VIEW_CUBE && !out_data.null_quad && out_data.status == STATUS_OK |->
+            out_data.lane[lane].layer <= LAYER_W'(5));
+
+    a_layer_2d: assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid && out_data.tex.view == VIEW_2D |-> out_data.lane[lane].layer == '0);
+
+    a_explicit_no_derivatives: assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid && out_data.op == OP_SAMPLE_LOD && out_data.tex.view != VIEW_CUBE |->
+            out_data.lane[lane].dsdx == '0 && out_data.lane[lane].dtdx == '0
+            && out_data.lane[lane].dsdy == '0 && out_data.lane[lane].dtdy == '0);
+
+    a_coarse_shared: assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid && (out_data.op == OP_SAMPLE || out_data.op == OP_SAMPLE_BIAS) && out_data.tex.view != VIEW_CUBE |->
+            out_data.lane[lane].dsdx == out_data.lane[0].dsdx && out_data.lane[lane].dtdx == out_data.lane[0].dtdx
+            && out_data.lane[lane].dsdy == out_data.lane[0].dsdy && out_data.lane[lane].dtdy == out_data.lane[0].dtdy);
+  end
+endmodule
+
+bind abt_cube abt_cube_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(quad_in.valid),
+    .in_ready(quad_in.ready),
+    .in_data(quad_in.data),
+    .out_valid(quad_out.valid),
+    .out_ready(quad_out.ready),
+    .out_data(quad_out.data)
+);
