@@ -1595,6 +1595,30 @@ walk order, the victim way among unlocked ways, the TLB entry and descriptor
 cache entry replaced, and the number of cycles between a request and its
 result.
 
+Rules settled by model checking
+-------------------------------
+
+The Murphi models in ``model/`` settled these rules, which the tests also
+follow:
+
+* PARK_CMD is carried out only after the park has been applied at the front
+  end (the warp is held and rewound) and the warp has no beat in flight. A beat
+  issued after the fault and before the park is dropped at result return and
+  issued again, so no beat returns twice.
+* CANCEL returns the faulted beat and every later beat in beat order.
+* The three invalidates are independent and can be pending together.
+* A refetch of a line whose fill ended in a translation fault translates again,
+  and returns OK when the page is now mapped. A line in ERROR after a bus error
+  whose state is found bad is refetched and can return OK.
+* An uncorrectable miss entry keeps its ARID until its outstanding beats have
+  arrived and been discarded, and its line goes to ERROR, so every quad using
+  that line returns DATA_ERROR.
+* A line that takes a double-bit error is not read again before its refetch has
+  marked it PENDING.
+* A way found in ERROR for the requested line, or with bad parity, never hits
+  again and becomes INVALID once its count drains and no fill owns it. Any way
+  with a zero count and no owning fill can be a victim.
+
 Errors
 ======
 
