@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Builds and runs every testbench, then prints one 'N passed, N failed' line."""
 import argparse
+import concurrent.futures
+import copy
 import os
 import subprocess
 import sys
@@ -49,7 +51,7 @@ def parse_results(xml_path, bench):
     return outcomes
 
 
-def run_top(build, selected, seed):
+def run_top(build, selected, seed, jobs):
     from cocotb_tools.runner import get_runner
 
     runner = get_runner("verilator")
@@ -79,19 +81,21 @@ def run_top(build, selected, seed):
     except Exception as error:  # a bench that does not build is a failure
         return [("top:build", False, str(error))]
 
-    outcomes = []
     modules = sorted(p.stem for p in (TB / "tests").glob("test_*.py"))
-    for module in modules:
-        if selected and not any(s in module for s in selected):
-            continue
+    modules = [m for m in modules if not selected or any(s in m for s in selected)]
+
+    def run_module(module):
         xml = build_dir / f"{module}.xml"
         xml.unlink(missing_ok=True)
+        test_dir = build_dir / "run" / module
+        test_dir.mkdir(parents=True, exist_ok=True)
         try:
-            runner.test(
+            # Runner objects keep per-run state, so every thread takes its own copy
+            copy.deepcopy(runner).test(
                 test_module=module,
                 hdl_toplevel="abt_tmu",
                 build_dir=build_dir,
-                test_dir=build_dir,
+                test_dir=test_dir,
                 results_xml=str(xml),
                 seed=seed,
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
@@ -99,19 +103,23 @@ def run_top(build, selected, seed):
             )
         except Exception as error:
             # A checker that stops the simulation still leaves the earlier results
-            if xml.exists():
-                outcomes += parse_results(xml, f"top:{module}")
-            outcomes.append((f"top:{module}", False, str(error).splitlines()[0] if str(error) else "simulator stopped"))
-            continue
-        outcomes += parse_results(xml, f"top:{module}")
+            result = parse_results(xml, f"top:{module}") if xml.exists() else []
+            note = str(error).splitlines()[0] if str(error) else "simulator stopped"
+            return result + [(f"top:{module}", False, note)]
+        return parse_results(xml, f"top:{module}")
+
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for result in pool.map(run_module, modules):
+            outcomes += result
     return outcomes
 
 
-def run_unit(build, selected):
-    outcomes = []
-    for bench in sorted(p for p in UNIT.iterdir() if (p / "Makefile").exists()):
-        if selected and not any(s in bench.name for s in selected):
-            continue
+def run_unit(build, selected, jobs):
+    benches = sorted(p for p in UNIT.iterdir() if (p / "Makefile").exists())
+    benches = [b for b in benches if not selected or any(s in b.name for s in selected)]
+
+    def run_bench(bench):
         xml = build / f"unit_{bench.name}.xml"
         xml.unlink(missing_ok=True)
         env = dict(os.environ, COCOTB_RESULTS_FILE=str(xml), SIM_BUILD=str(build / f"unit_{bench.name}"))
@@ -122,7 +130,12 @@ def run_unit(build, selected):
         result = parse_results(xml, f"unit:{bench.name}")
         if status.returncode != 0 and all(ok for _, ok, _ in result):
             result.append((f"unit:{bench.name}:make", False, f"exit {status.returncode}, see {log.name}"))
-        outcomes += result
+        return result
+
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for result in pool.map(run_bench, benches):
+            outcomes += result
     return outcomes
 
 
@@ -133,15 +146,16 @@ def main():
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--skip-unit", action="store_true")
     parser.add_argument("--skip-top", action="store_true")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     outcomes = []
     if not args.skip_unit:
-        outcomes += run_unit(build, args.only)
+        outcomes += run_unit(build, args.only, args.jobs)
     if not args.skip_top:
-        outcomes += run_top(build, args.only, args.seed)
+        outcomes += run_top(build, args.only, args.seed, args.jobs)
 
     listed = known_failures()
     passed = failed = unexpected = 0
