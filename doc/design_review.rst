@@ -27,8 +27,7 @@ yet, so each is marked "not yet written" until it lands.
      - A cube front stage ahead of LOD selects each lane's face and forms face
        coordinates and face-space derivatives from the quad differences or
        the direction gradients.
-     - cube LOD test with unnormalized and scaled directions, SAMPLE and
-       SAMPLE_GRAD (not yet written)
+     - ``top:test_review:test_cube_lod_scaled_directions``
    * - DR-2
      - The border colour did not travel past the footprint FIFO, so a
        CLAMP_TO_BORDER quad with a blue border followed by one with a black
@@ -37,8 +36,7 @@ yet, so each is marked "not yet written" until it lands.
      - Every FIFO entry carries its sampler entry, the filter keeps its own
        64-entry copy of the border colours, and sampler entries stay pinned
        until the quad's result leaves the filter.
-     - border test with back-to-back samplers of different border colours
-       (not yet written)
+     - ``top:test_review:test_border_back_to_back``
    * - DR-3
      - With 32-bit banks, RGBA8 windows starting on an odd column split.
        Rotated 1:1 quads split about 21% of the time (0.83 quads per clock)
@@ -46,8 +44,7 @@ yet, so each is marked "not yet written" until it lands.
      - medium
      - Banks are two 64-bit words wide, each with its own SECDED, and a 32-bit
        texel's bank is {y[1:0], x[2]}. Every 4x4 window reads in one cycle.
-     - bilinear throughput run with rotated and minified quads (not yet
-       written)
+     - ``top:test_perf:test_bilinear_throughput``
    * - DR-4
      - The set hash used only tile, level and layer. Sixteen 8x4 icons, or
        equal-sized camera frames, sampled at equal coordinates all fell into
@@ -71,15 +68,14 @@ yet, so each is marked "not yet written" until it lands.
      - high
      - N = ceil(eta) from 1 to 16 within max_aniso, probes at
        i/(N+1) - 1/2 with weight 1/N, from tables with 16 fraction bits.
-     - accuracy test against the float64 path for every N from 1 to 16 (not
-       yet written)
+     - ``top:test_review:test_accuracy_every_probe_count``
    * - DR-7
      - Reserving one of the 128 miss entries for refetches left only 127
        fills in flight.
      - medium
      - 128 fill entries plus a refetch entry with ARID 0x80.
-     - test that holds 128 fills outstanding, and reset with 128 fills
-       outstanding (not yet written)
+     - ``top:test_ordering:test_fills_outstanding``,
+       ``top:test_ordering:test_reset_many_fills``
    * - DR-8
      - A double-bit error on a line filled for the same warp took
        50 + 265 + 290 + 7 = 612 cycles from acceptance, over the 600-cycle
@@ -88,16 +84,17 @@ yet, so each is marked "not yet written" until it lands.
      - The refetch goes out on the cycle after detection with the recorded
        physical address, and the hit path stays near 45 cycles, for a
        worst case of 587 cycles that the test measures.
-     - ECC injection run with latency per affected warp, including the
-       fill-then-error case (not yet written)
+     - ``top:test_ecc:test_data_double_bit_resident`` passes.
+       ``top:test_ecc:test_data_double_bit_fill`` and
+       ``top:test_ecc_rate:test_data_error_rate`` fail, see the known issues
+       in ``dv/known_failures.txt``
    * - DR-9
      - The refetch had to translate again. With a busy TLB and 8 walks
        outstanding it waited one or two walk times, for 546 to 802 cycles.
      - medium
      - The physical address of every slot is recorded at AR issue (256
        entries with parity), and the refetch skips translation.
-     - ECC injection run while the TLB thrashes with walks outstanding (not
-       yet written)
+     - ``top:test_ecc:test_data_double_bit_busy_tlb``
    * - DR-10
      - A double-bit error in a FIFO entry lost its line slots. Their
        reference counts never drained, a set eventually locked and every warp
@@ -105,8 +102,8 @@ yet, so each is marked "not yet written" until it lands.
      - high
      - Line slots and the quad tag are kept in a separately protected side
        array. A payload error releases the lines and returns DATA_ERROR.
-     - FIFO payload injection, checking DATA_ERROR and then normal traffic to
-       the same set (not yet written)
+     - ``top:test_parity:test_fifo_payload_first_pass``,
+       ``top:test_parity:test_fifo_payload_last_pass``
    * - DR-11
      - A parity flip of a READY line's state left it neither READY nor ERROR,
        so the data store waited at the head forever. A PENDING state flipped
@@ -115,8 +112,8 @@ yet, so each is marked "not yet written" until it lands.
      - The data store checks the state parity of the head entry's lines and
        treats a bad state as a double-bit data error, refetching into the
        same slot.
-     - state parity injection on a line at the FIFO head and on a line whose
-       fill is in flight (not yet written)
+     - ``top:test_parity:test_state_parity_at_head``,
+       ``top:test_parity:test_state_parity_fill_in_flight``
    * - DR-12
      - A parked warp's unissued beats could be issued twice or read before
        they arrived. Replay issued beats 2 to 7 again while beats 4 to 7 were
@@ -127,8 +124,10 @@ yet, so each is marked "not yet written" until it lands.
        of warps not on hold are issued, REPLAY clears the hold, and CANCEL
        turns every remaining beat, including later arrivals, into a null
        XLATE_FAULT quad.
-     - park, replay and cancel tests with beats still unissued, an invalidate
-       pending and a shader that pauses between beats (not yet written)
+     - ``top:test_park:test_park_beats_unsent``,
+       ``top:test_park:test_park_paused_shader``,
+       ``top:test_park:test_park_cancel_beats_arriving``,
+       ``top:test_park:test_park_invalidate_pending``
 
 The review also checked credit flow, result order, hits on pending lines, the
 same-set bypass, reference counting against fills and reads, deadlock in

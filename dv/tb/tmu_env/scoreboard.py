@@ -48,6 +48,7 @@ class Scoreboard:
         self.errors = []
         self.records = []
         self.cancelled = {}
+        self.overrides = {}
         self.results = []
         self.mismatch_kinds = defaultdict(int)
         monitor.listeners.append(self.on_result)
@@ -68,6 +69,10 @@ class Scoreboard:
     def cancel(self, warp_id, from_beat):
         """Beats of warp_id from from_beat on are expected as XLATE_FAULT without a record."""
         self.cancelled[warp_id] = from_beat
+
+    def expect(self, warp_id, number, prediction):
+        """The next result of beat number of warp_id is expected to be prediction, not the model's."""
+        self.overrides[(warp_id, number)] = prediction
 
     @property
     def outstanding(self):
@@ -98,7 +103,12 @@ class Scoreboard:
         if result.lane_mask != beat.lane_mask:
             self.error(f"{tag}: lane mask {result.lane_mask:#x}, sent {beat.lane_mask:#x}")
         cancelled_from = self.cancelled.get(result.warp_id)
-        if cancelled_from is not None and beat.beat >= cancelled_from:
+        override = self.overrides.pop((result.warp_id, beat.beat), None)
+        if override is not None:
+            expected = override
+            if cancelled_from is not None and beat.beat == 7:
+                del self.cancelled[result.warp_id]
+        elif cancelled_from is not None and beat.beat >= cancelled_from:
             expected = Prediction(XLATE_FAULT, 0)
             if beat.beat == 7:
                 del self.cancelled[result.warp_id]

@@ -68,6 +68,8 @@ class ShaderDriver:
         self.rng = random.Random(seed)
         self.queue = []
         self.sent = []
+        # (warp_id, beat) pairs held back until a test removes them
+        self.blocked = set()
         self.idle_drive()
         cocotb.start_soon(self._count_credits())
         cocotb.start_soon(self._drive())
@@ -115,6 +117,8 @@ class ShaderDriver:
             warp = self.queue[0]
             position = 8 - len(warp)
             if position == 0 and self.credits == 0:
+                continue
+            if (warp[0].warp_id, warp[0].beat) in self.blocked:
                 continue
             if self.pause_chance and self.rng.random() < self.pause_chance:
                 continue

@@ -1,0 +1,351 @@
+"""Error injection into the RAM simulation models and parity flops of the TMU."""
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from model.sample import SAMPLE_LOD
+
+BANKS = 8
+SLOTS = 256
+WORD_BITS = 72
+DATA_BITS = 64
+LINES_PER_TAG_BANK = 64
+
+# Error counters
+CNT_DATA_SBE = 0
+CNT_DATA_DBE = 1
+CNT_TAG_PARITY = 2
+CNT_STATE_PARITY = 3
+CNT_FIFO_DBE = 6
+CNT_REQ_DBE = 7
+CNT_REFETCH = 12
+CNT_META_ERROR = 13
+REFETCH_ID = 0x80
+RECOVERY_LIMIT = 600
+ALL_WORDS = dict(banks=range(BANKS), words=(0, 1))
+# the common conditions of the specification's performance targets
+TIMING = dict(latency=256, jitter=0, interleave=False, arready_chance=1.0, walk_latency=32, walk_jitter=0,
+              mmu_ready_chance=1.0, pause_chance=0.0, buffer_depth=64, credit_chance=1.0, watchdog_cycles=6000)
+
+
+def texel_quad(desc, x, y, mask=0xF):
+    """Every lane at the centre of texel (x, y) of level 0."""
+    s = [(x + 0.5) / desc.width] * 4
+    t = [(y + 0.5) / desc.height] * 4
+    return dict(op=SAMPLE_LOD, s=s, t=t, mask=mask)
+
+
+def spread_quad(desc, x, y):
+    """Four lanes on the four texels of one 2x2 block, all in one line."""
+    s = [(x + 0.5 + dx) / desc.width for dx in (0, 1, 0, 1)]
+    t = [(y + 0.5 + dy) / desc.height for dy in (0, 0, 1, 1)]
+    return dict(op=SAMPLE_LOD, s=s, t=t)
+
+
+class Line:
+    """One 128-byte texture line: its VA, PA and bytes in the L2 model."""
+
+    def __init__(self, env, beat):
+        lines = env.model.predict(beat).lines
+        assert len(lines) == 1, f"quad reads {len(lines)} lines"
+        self.va = lines[0]
+        self.pa = env.mmu.translate(self.va)
+        self.data = bytes(env.memory.read(self.pa, 128))
+
+
+async def counters(env, *indices):
+    return [await env.read(0x200 + 4 * n) for n in indices]
+
+
+async def clear_counters(env, *indices):
+    for n in indices:
+        await env.write(0x200 + 4 * n, 0)
+
+
+def warp_latency(beats):
+    """Cycles from the acceptance of beat 0 to the last result, both counted."""
+    first = beats[0].accepted_cycle + 1
+    last = max(beat.result.cycle for beat in beats)
+    return last - first + 1
+
+
+async def run_warp(env, beats, limit=20000):
+    env.send_warp(beats)
+    await env.wait_done(limit)
+    return warp_latency(beats)
+
+
+def handle_int(handle):
+    value = handle.value
+    return int(value) if value.is_resolvable else None
+
+
+def flip(handle, bits):
+    """Inverts the given bit positions of a RAM word or flop and returns the old value."""
+    old = handle_int(handle)
+    if old is None:
+        old = 0
+    mask = 0
+    for bit in bits:
+        mask |= 1 << bit
+    handle.value = old ^ mask
+    return old
+
+
+def store_word(dut, bank, slot):
+    return dut.u_data.u_store.g_bank[bank].u_ram.mem[slot]
+
+
+def tag_bank(dut, bank):
+    return dut.u_tag.g_bank[bank].u_bank
+
+
+def tag_banks(dut):
+    banks = []
+    for bank in range(16):
+        try:
+            banks.append(tag_bank(dut, bank))
+        except (AttributeError, IndexError, KeyError):
+            break
+    return banks
+
+
+class DataStore:
+    """Finds the slots of a line in the data store and corrupts its words."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    def bank_words(self, line, bank):
+        """The two 64-bit words that bank holds of a 128-byte line."""
+        chunk = bytes(line[16 * bank : 16 * bank + 16])
+        return int.from_bytes(chunk[:8], "little"), int.from_bytes(chunk[8:], "little")
+
+    def slots_of(self, line):
+        """Every (bank, slot) whose stored data equals the line's bytes of that bank."""
+        found = []
+        for bank in range(BANKS):
+            low, high = self.bank_words(line, bank)
+            for slot in range(SLOTS):
+                word = handle_int(store_word(self.dut, bank, slot))
+                if word is None:
+                    continue
+                if word & ((1 << DATA_BITS) - 1) == low and (word >> WORD_BITS) & ((1 << DATA_BITS) - 1) == high:
+                    found.append((bank, slot))
+        return found
+
+    def line_slots(self, line):
+        """Slots that hold the whole line in every bank (one slot per copy of the line)."""
+        by_slot = {}
+        for bank, slot in self.slots_of(line):
+            by_slot.setdefault(slot, set()).add(bank)
+        return sorted(slot for slot, banks in by_slot.items() if len(banks) == BANKS)
+
+    def corrupt(self, bank, slot, word, bits):
+        """Flips data bits of word 0 or 1 of one bank entry."""
+        flip(store_word(self.dut, bank, slot), [WORD_BITS * word + bit for bit in bits])
+
+    def corrupt_line(self, line, bits, banks=(0,), words=(0,)):
+        """Flips bits in every copy of the line, returns the slots hit."""
+        slots = self.line_slots(line)
+        for slot in slots:
+            for bank in banks:
+                for word in words:
+                    self.corrupt(bank, slot, word, bits)
+        return slots
+
+    async def on_landing(self, line, action, slot=None, times=1, limit=5000):
+        """Calls action(slot, half) as soon as the store holds each half of the line, times over.
+
+        The store's fill port shows a half one cycle before the RAM holds it, and the
+        line is read in the cycle after the RAM holds its second half, so the action
+        runs in the cycle after the port shows the half. Returns the slot.
+        """
+        port = self.dut.u_data.u_store
+        halves = [int.from_bytes(bytes(line[64 * half : 64 * half + 64]), "little") for half in range(2)]
+        for _ in range(times):
+            done = [False, False]
+            due = []
+            for _ in range(limit):
+                await RisingEdge(self.dut.clk)
+                for target, half in due:
+                    action(target, half)
+                    done[half] = True
+                due = []
+                if all(done):
+                    break
+                if port.fill_valid.value != 1:
+                    continue
+                target, half = int(port.fill_slot.value), int(port.fill_half.value)
+                if (slot is not None and target != slot) or int(port.fill_data.value) != halves[half]:
+                    continue
+                slot = target
+                due.append((target, half))
+            else:
+                raise AssertionError("the line was never written to the data store")
+        return slot
+
+    async def corrupt_landing(self, line, bits, slot=None, times=1, limit=5000):
+        """Flips bits in every word of the line as it lands, so its first read fails."""
+
+        def corrupt_half(target, half):
+            for bank in range(4 * half, 4 * half + 4):
+                for word in range(2):
+                    self.corrupt(bank, target, word, bits)
+
+        return await self.on_landing(line, corrupt_half, slot, times, limit)
+
+
+class RamWatch:
+    """Records the order in which the words of a RAM model change, polled every cycle."""
+
+    def __init__(self, dut, ram):
+        self.dut = dut
+        self.ram = ram
+        self.depth = len(ram.mem)
+        self.snapshot = [handle_int(ram.mem[i]) for i in range(self.depth)]
+        self.changes = []
+        self.running = False
+
+    def poll(self, cycle=0):
+        for index in range(self.depth):
+            value = handle_int(self.ram.mem[index])
+            if value != self.snapshot[index]:
+                self.snapshot[index] = value
+                self.changes.append((cycle, index))
+
+    async def run(self, clock):
+        self.running = True
+        while self.running:
+            await RisingEdge(self.dut.clk)
+            self.poll(clock.now)
+
+    def start(self, clock):
+        return cocotb.start_soon(self.run(clock))
+
+    def stop(self):
+        self.running = False
+
+    def written(self):
+        """Indices in order of their first change."""
+        order = []
+        for _, index in self.changes:
+            if index not in order:
+                order.append(index)
+        return order
+
+
+def count_snapshot(dut):
+    """Every tag bank's reference-count words, as {(bank, line): value}."""
+    values = {}
+    for bank, unit in enumerate(tag_banks(dut)):
+        for line in range(LINES_PER_TAG_BANK):
+            values[(bank, line)] = handle_int(unit.count_code_q[line])
+    return values
+
+
+def held_lines(dut, before):
+    """Lines whose reference count word differs from the snapshot, so some quad holds them."""
+    now = count_snapshot(dut)
+    return [key for key, value in now.items() if value != before.get(key)]
+
+
+async def lines_held_by(env, beats, settle=8, limit=400):
+    """Sends a warp and returns the tag lines whose reference counts it raised.
+
+    This only works while the warp's quads wait in the footprint FIFO, so a test
+    puts a quad on a line still being filled ahead of it. The lines are taken once
+    the set of raised counts has not changed for settle cycles.
+    """
+    before = count_snapshot(env.dut)
+    if beats is not None:
+        env.send_warp(beats)
+    held, stable = [], 0
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        now = held_lines(env.dut, before)
+        stable = stable + 1 if now == held and now else 0
+        held = now
+        if stable >= settle and (beats is None or beats[-1].accepted_cycle >= 0):
+            return held
+    return held
+
+
+def flip_state_parity(dut, bank, line):
+    flip(tag_bank(dut, bank).state_parity_q, [line])
+
+
+def flip_tag_parity(dut, bank, line):
+    flip(tag_bank(dut, bank).tag_parity_q, [line])
+
+
+def flip_count(dut, bank, line, bits):
+    flip(tag_bank(dut, bank).count_code_q[line], bits)
+
+
+class RateInjector:
+    """Corrupts data-store words of lines at a fixed rate per 64-bit word read.
+
+    The words a warp reads are not visible at the ports, so every word of every line
+    the warp touches counts as one read, and the injection is made before the warp is
+    sent (resident lines) or as the line lands (lines to be filled).
+    """
+
+    def __init__(self, dut, seed, single=1e-3, double=1e-4):
+        self.dut = dut
+        self.store = DataStore(dut)
+        self.rng = random.Random(seed)
+        self.single = single
+        self.double = double
+        self.singles = 0
+        self.doubles = 0
+
+    def draw(self):
+        """None, or the data bits to flip in one word."""
+        roll = self.rng.random()
+        if roll < self.double:
+            first = self.rng.randrange(DATA_BITS)
+            second = (first + self.rng.randrange(1, DATA_BITS)) % DATA_BITS
+            return [first, second]
+        if roll < self.double + self.single:
+            return [self.rng.randrange(DATA_BITS)]
+        return None
+
+    async def inject_landing(self, line):
+        """Draws for each word of a line that is being filled, as it lands."""
+
+        def draw_half(slot, half):
+            for bank in range(4 * half, 4 * half + 4):
+                for word in range(2):
+                    bits = self.draw()
+                    if bits is None:
+                        continue
+                    self.store.corrupt(bank, slot, word, bits)
+                    if len(bits) == 2:
+                        self.doubles += 1
+                    else:
+                        self.singles += 1
+
+        await self.store.on_landing(line, draw_half)
+
+    def inject_line(self, line):
+        """Draws for each of the 16 words of a resident line, returns the number of double-bit errors."""
+        slots = None
+        doubles = 0
+        for bank in range(BANKS):
+            for word in range(2):
+                bits = self.draw()
+                if bits is None:
+                    continue
+                if slots is None:
+                    slots = self.store.line_slots(line)
+                for slot in slots:
+                    self.store.corrupt(bank, slot, word, bits)
+                if slots:
+                    if len(bits) == 2:
+                        self.doubles += 1
+                        doubles += 1
+                    else:
+                        self.singles += 1
+        return doubles
