@@ -1,13 +1,259 @@
-// Placeholder until the unit lands
+// Format decode. Each of the 16 texels of a pass picks its bits out of the bank
+// row that DAT delivered for it, and BC blocks are expanded to 8-bit RGBA on the
+// way, so the second stage only converts texel words to FP32 RGBA. The pass is
+// registered on entry, after selection and on exit, and the registers move
+// together.
 module abt_decode
   import abt_pkg::*;
+  import abt_filter_fp_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    abt_stream_if.sink   pass_in,
-    abt_stream_if.source pass_out
+    input logic                clk,
+    input logic                rst_n,
+          abt_stream_if.sink   pass_in,
+          abt_stream_if.source pass_out
 );
-  assign pass_in.ready = 1'b0;
-  assign pass_out.valid = 1'b0;
-  assign pass_out.data = '0;
+
+  typedef logic [CHANNELS-1:0][FP32_W-1:0] rgba_t;
+  typedef logic [TEXELS_PER_PASS-1:0][WORD_W-1:0] texel_words_t;
+
+  // Divisions by 3, 5 and 7 of palette sums, exact over their ranges
+  localparam logic [9:0] DIV3_MUL = 10'd683;
+  localparam int unsigned DIV3_SHIFT = 11;
+  localparam logic [11:0] DIV5_MUL = 12'd3277;
+  localparam int unsigned DIV5_SHIFT = 14;
+  localparam logic [12:0] DIV7_MUL = 13'd4682;
+  localparam int unsigned DIV7_SHIFT = 15;
+
+  typedef struct packed {
+    pass_mark_t                       mark;
+    pass_info_t                       info;
+    logic                             xlate_fault;
+    logic [VA_W-1:0]                  fault_va;
+    texel_ref_t [TEXELS_PER_PASS-1:0] texel;
+    texel_words_t                     word;
+  } selected_t;
+
+  pass_raw_t   held;
+  logic        held_valid;
+  selected_t   selected;
+  selected_t   picked;
+  logic        picked_valid;
+  logic        advance;
+  pass_texel_t decoded;
+
+  // Pipeline control
+  assign advance = !pass_out.valid || pass_out.ready;
+  assign pass_in.ready = advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+      picked_valid <= 1'b0;
+      pass_out.valid <= 1'b0;
+    end else if (advance) begin
+      held_valid <= pass_in.valid;
+      picked_valid <= held_valid;
+      pass_out.valid <= picked_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && pass_in.valid) begin
+      held <= pass_in.data;
+    end
+    if (advance && held_valid) begin
+      picked <= selected;
+    end
+    if (advance && picked_valid) begin
+      pass_out.data <= decoded;
+    end
+  end
+
+  function automatic logic is_bc(input format_e format);
+    return format inside {FMT_BC1, FMT_BC2, FMT_BC3, FMT_BC4, FMT_BC5};
+  endfunction
+
+  // BC colour endpoint to 8-bit RGB, red in the top byte
+  function automatic logic [23:0] expand565(input logic [15:0] color);
+    return {color[15:11], color[15:13], color[10:5], color[10:9], color[4:0], color[4:2]};
+  endfunction
+
+  // One channel of the BC1 palette
+  function automatic logic [7:0] color_channel(input logic [7:0] e0, input logic [7:0] e1,
+                                               input logic [1:0] index, input logic four_colors);
+    logic [ 9:0] sum;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the quotient bits of the reciprocal product are used
+    logic [19:0] scaled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    case (index)
+      2'd0: return e0;
+      2'd1: return e1;
+      default: ;
+    endcase
+    if (!four_colors) begin
+      sum = {2'b00, e0} + {2'b00, e1} + 10'd1;
+      return (index == 2'd2) ? sum[8:1] : 8'd0;
+    end
+    sum = (index == 2'd2) ? ({1'b0, e0, 1'b0} + {2'b00, e1} + 10'd1)
+                          : ({2'b00, e0} + {1'b0, e1, 1'b0} + 10'd1);
+    scaled = sum * DIV3_MUL;
+    return scaled[DIV3_SHIFT+7:DIV3_SHIFT];
+  endfunction
+
+  // RGBA8 of texel n of a BC1 colour block
+  function automatic logic [31:0] color_texel(input logic [63:0] block, input logic [3:0] n,
+                                              input logic force_four);
+    logic [23:0] e0;
+    logic [23:0] e1;
+    logic [1:0] index;
+    logic four_colors;
+    logic [31:0] rgba;
+    e0 = expand565(block[15:0]);
+    e1 = expand565(block[31:16]);
+    index = block[32+2*n+:2];
+    four_colors = force_four || (block[15:0] > block[31:16]);
+    rgba[7:0] = color_channel(e0[23:16], e1[23:16], index, four_colors);
+    rgba[15:8] = color_channel(e0[15:8], e1[15:8], index, four_colors);
+    rgba[23:16] = color_channel(e0[7:0], e1[7:0], index, four_colors);
+    rgba[31:24] = (!four_colors && index == 2'd3) ? 8'd0 : 8'd255;
+    return rgba;
+  endfunction
+
+  // Value n of an alpha block (BC3 alpha, BC4 and BC5 channels)
+  function automatic logic [7:0] alpha_texel(input logic [63:0] block, input logic [3:0] n);
+    logic [ 7:0] a0;
+    logic [ 7:0] a1;
+    logic [ 2:0] index;
+    logic [ 3:0] weight0;
+    logic [ 3:0] weight1;
+    logic [11:0] sum;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the quotient bits of the reciprocal product are used
+    logic [24:0] scaled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    a0 = block[7:0];
+    a1 = block[15:8];
+    index = block[16+3*n+:3];
+    case (index)
+      3'd0: return a0;
+      3'd1: return a1;
+      default: ;
+    endcase
+    weight1 = {1'b0, index} - 4'd1;
+    if (a0 > a1) begin
+      weight0 = 4'd8 - {1'b0, index};
+      sum = weight0 * a0 + weight1 * a1 + 12'd3;
+      scaled = sum * DIV7_MUL;
+      return scaled[DIV7_SHIFT+7:DIV7_SHIFT];
+    end
+    if (index == 3'd6) begin
+      return 8'd0;
+    end
+    if (index == 3'd7) begin
+      return 8'd255;
+    end
+    weight0 = 4'd6 - {1'b0, index};
+    sum = weight0 * a0 + weight1 * a1 + 12'd2;
+    scaled = sum * DIV5_MUL;
+    return scaled[DIV5_SHIFT+7:DIV5_SHIFT];
+  endfunction
+
+  // RGBA8 of one BC texel; an 8-byte block sits in the word the reference names
+  function automatic logic [31:0] bc_texel(input format_e format, input logic [BANK_ROW_W-1:0] row,
+                                           input logic word, input logic [3:0] n);
+    logic [63:0] small_block;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // BC2 and BC3 replace the colour block's alpha with their own
+    logic [31:0] opaque;
+    /* verilator lint_on UNUSEDSIGNAL */
+    small_block = row[WORD_W*word+:WORD_W];
+    opaque = color_texel(row[127:64], n, 1'b1);
+    case (format)
+      FMT_BC1: return color_texel(small_block, n, 1'b0);
+      FMT_BC2: return {row[4*n+:4], row[4*n+:4], opaque[23:0]};
+      FMT_BC3: return {alpha_texel(row[63:0], n), opaque[23:0]};
+      FMT_BC4: return {8'd255, 16'd0, alpha_texel(small_block, n)};
+      default: return {8'd255, 8'd0, alpha_texel(row[127:64], n), alpha_texel(row[63:0], n)};
+    endcase
+  endfunction
+
+  // Texel bits out of the bank row
+  always_comb begin
+    selected.mark = held.mark;
+    selected.info = held.info;
+    selected.xlate_fault = held.xlate_fault;
+    selected.fault_va = held.fault_va;
+    selected.texel = held.texel;
+    for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
+      logic [WORD_W-1:0] word;
+      word = held.raw[texel][WORD_W*held.texel[texel].word+:WORD_W];
+      if (is_bc(held.info.format)) begin
+        selected.word[texel] = {
+          32'd0,
+          bc_texel(
+            held.info.format, held.raw[texel], held.texel[texel].word, held.texel[texel].block_texel
+          )
+        };
+      end else if (held.info.format == FMT_RGBA16F) begin
+        selected.word[texel] = word;
+      end else begin
+        selected.word[texel] = {32'd0, word[32*held.texel[texel].half+:32]};
+      end
+    end
+  end
+
+  // Per-format conversion; BC texels arrive as RGBA8
+  function automatic rgba_t decode_word(input format_e format, input logic srgb,
+                                        input logic [WORD_W-1:0] bits);
+    rgba_t color;
+    logic [31:0] texel32;
+    texel32 = bits[31:0];
+    color = '0;
+    color[3] = FP32_ONE;
+    case (format)
+      FMT_RGB10A2: begin
+        color[0] = unorm10_to_fp32(texel32[9:0]);
+        color[1] = unorm10_to_fp32(texel32[19:10]);
+        color[2] = unorm10_to_fp32(texel32[29:20]);
+        color[3] = unorm2_to_fp32(texel32[31:30]);
+      end
+      FMT_RG16F: begin
+        color[0] = fp16_to_fp32(texel32[15:0]);
+        color[1] = fp16_to_fp32(texel32[31:16]);
+      end
+      FMT_RGBA16F: begin
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          color[channel] = fp16_to_fp32(bits[16*channel+:16]);
+        end
+      end
+      FMT_R32F: begin
+        color[0] = is_zero32(texel32) ? {texel32[31], 31'd0} : texel32;
+      end
+      default: begin
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          color[channel] = unorm8_to_fp32(texel32[8*channel+:8]);
+          if (srgb && channel < 3) begin
+            color[channel] = abt_decode_srgb_pkg::SRGB_TO_LINEAR[texel32[8*channel+:8]];
+          end
+        end
+      end
+    endcase
+    return color;
+  endfunction
+
+  always_comb begin
+    decoded.mark = picked.mark;
+    decoded.info = picked.info;
+    decoded.xlate_fault = picked.xlate_fault;
+    decoded.fault_va = picked.fault_va;
+    decoded.texel = picked.texel;
+    for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
+      decoded.color[texel] = decode_word(picked.info.format, picked.info.srgb, picked.word[texel]);
+      if (!picked.texel[texel].valid || picked.texel[texel].border) begin
+        decoded.color[texel] = '0;
+      end
+    end
+  end
+
 endmodule

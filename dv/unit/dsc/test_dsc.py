@@ -1,0 +1,425 @@
+"""Descriptor cache bench: lookups, fetches, validation, level tables and fault records."""
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+DESC_BASE = 0x12_3456_0000
+SAMP_BASE = 0x08_0000_4000
+STATUS_OK, STATUS_DESC_ERROR = 0, 1
+FAULT_DESC_INDEX, FAULT_DESC_INVALID, FAULT_DESC_BUS, FAULT_SAMP_INDEX, FAULT_SAMP_INVALID = range(5)
+ARID_DESC, ARID_SAMP = 0xC0, 0xC1
+LANE_REQ_W = 10 * 32
+
+
+def fields_to_int(fields):
+    word = 0
+    for value, width in fields:
+        assert 0 <= value < (1 << width), (value, width)
+        word = (word << width) | value
+    return word
+
+
+def split(word, widths):
+    """Unpacks MSB-first fields from an integer of the summed width."""
+    values = []
+    for width in reversed(widths):
+        values.append(word & ((1 << width) - 1))
+        word >>= width
+    return list(reversed(values))
+
+
+def tile_shape(fmt):
+    if fmt == 3:
+        return 2, 2
+    if fmt in (5, 8):
+        return 4, 4
+    if fmt in (6, 7, 9):
+        return 4, 3
+    return 3, 2
+
+
+def level_table(desc):
+    width, height = desc["width_m1"] + 1, desc["height_m1"] + 1
+    tile_w, tile_h = tile_shape(desc["format"])
+    offsets = [0] * 15
+    running = 0
+    for level in range(desc["levels_m1"] + 1):
+        level_w = max(1, width >> level)
+        level_h = max(1, height >> level)
+        tiles_x = -(-level_w // (1 << tile_w))
+        tiles_y = -(-level_h // (1 << tile_h))
+        offsets[level] = running
+        running += tiles_x * tiles_y
+    return offsets, running
+
+
+def random_descriptor(rng):
+    fmt = rng.randrange(10)
+    view = rng.randrange(3)
+    if view == 2:
+        width = height = rng.choice([1, 2, 16, 100, 1024, 16384])
+        layers = 6
+    else:
+        width = rng.choice([1, 3, 20, 255, 1000, 4096, 16384, rng.randrange(1, 16385)])
+        height = rng.choice([1, 7, 10, 256, 999, 16384, rng.randrange(1, 16385)])
+        layers = 1 if view == 0 else rng.randrange(1, 2049)
+    max_levels = max(width, height).bit_length()
+    desc = {"base": rng.getrandbits(41) << 7, "format": fmt,
+            "srgb": int(fmt in (0, 5, 6, 7) and rng.random() < 0.5), "view": view, "valid": 1,
+            "width_m1": width - 1, "height_m1": height - 1, "layers_m1": layers - 1,
+            "levels_m1": rng.randrange(min(max_levels, 15)), "reserved": 0}
+    good = True
+    if rng.random() < 0.25:
+        good = False
+        flaw = rng.randrange(9)
+        if flaw == 0:
+            desc["valid"] = 0
+        elif flaw == 1:
+            desc["reserved"] = 1 << rng.randrange(157)
+        elif flaw == 2:
+            desc["format"] = rng.randrange(10, 16)
+        elif flaw == 3:
+            desc["format"] = rng.choice([1, 2, 3, 4, 8, 9])
+            desc["srgb"] = 1
+        elif flaw == 4:
+            desc["view"] = 3
+        elif flaw == 5:
+            desc["base"] |= 1 << rng.randrange(7)
+        elif flaw == 6 and max_levels < 15:
+            desc["levels_m1"] = rng.randrange(max_levels, 16)
+        elif flaw == 7:
+            desc["view"] = 0
+            desc["layers_m1"] = rng.randrange(1, 2048)
+        elif flaw == 8:
+            desc["view"] = 2
+            desc["width_m1"], desc["height_m1"], desc["layers_m1"] = 15, 31, 5
+        else:
+            good = True
+    return desc, good
+
+
+def pack_descriptor(d):
+    return fields_to_int([(d["reserved"], 157), (d["levels_m1"], 4), (d["layers_m1"], 11), (d["height_m1"], 14),
+                          (d["width_m1"], 14), (d["valid"], 1), (d["view"], 2), (d["srgb"], 1), (d["format"], 4),
+                          (d["base"], 48)])
+
+
+SAMP_FIELDS = [("border", 64), ("reserved", 8), ("max_lod", 12), ("min_lod", 12), ("lod_bias", 16), ("valid", 1),
+               ("max_aniso", 5), ("address_w", 2), ("address_v", 2), ("address_u", 2), ("mip_mode", 2),
+               ("min_linear", 1), ("mag_linear", 1)]
+
+
+def random_sampler(rng):
+    lo, hi = sorted([rng.randrange(4096), rng.randrange(4096)])
+    samp = {"border": rng.getrandbits(64), "reserved": 0, "max_lod": hi, "min_lod": lo,
+            "lod_bias": rng.getrandbits(16), "valid": 1, "max_aniso": rng.randrange(1, 17),
+            "address_w": rng.randrange(4), "address_v": rng.randrange(4), "address_u": rng.randrange(4),
+            "mip_mode": rng.randrange(3), "min_linear": rng.randrange(2), "mag_linear": rng.randrange(2)}
+    good = True
+    if rng.random() < 0.25:
+        good = False
+        flaw = rng.randrange(5)
+        if flaw == 0:
+            samp["valid"] = 0
+        elif flaw == 1:
+            samp["mip_mode"] = 3
+        elif flaw == 2:
+            samp["max_aniso"] = rng.choice([0, 17, 31])
+        elif flaw == 3 and lo != hi:
+            samp["min_lod"], samp["max_lod"] = hi, lo
+        elif flaw == 4:
+            samp["reserved"] = 1 << rng.randrange(8)
+        else:
+            good = True
+    return samp, good
+
+
+def pack_sampler(s):
+    return fields_to_int([(s[name], width) for name, width in SAMP_FIELDS])
+
+
+def samp_state(s):
+    return fields_to_int([(s["mag_linear"], 1), (s["min_linear"], 1), (s["mip_mode"], 2), (s["address_u"], 2),
+                          (s["address_v"], 2), (s["max_aniso"], 5), (s["lod_bias"], 16), (s["min_lod"], 12),
+                          (s["max_lod"], 12)])
+
+
+def tex_word(d):
+    offsets, stride = level_table(d)
+    level_bits = 0
+    for level, offset in enumerate(offsets):
+        level_bits |= offset << (26 * level)
+    return fields_to_int([(level_bits, 390), (stride, 26), (d["base"] >> 7, 41), (d["format"], 4), (d["srgb"], 1),
+                          (d["view"], 2), (d["width_m1"], 14), (d["height_m1"], 14), (d["layers_m1"], 11),
+                          (d["levels_m1"], 4)])
+
+
+class Tables:
+    def __init__(self, rng, desc_count, samp_count):
+        self.memory = {}
+        self.descs = [random_descriptor(rng) for _ in range(desc_count)]
+        self.samps = [random_sampler(rng) for _ in range(samp_count)]
+        self.bad_blocks = set()
+        for index, (desc, _) in enumerate(self.descs):
+            self.write(DESC_BASE + 32 * index, pack_descriptor(desc), 32)
+        for index, (samp, _) in enumerate(self.samps):
+            self.write(SAMP_BASE + 16 * index, pack_sampler(samp), 16)
+        for index in rng.sample(range(desc_count), desc_count // 12):
+            self.bad_blocks.add((DESC_BASE + 32 * index) >> 6)
+        for index in rng.sample(range(samp_count), samp_count // 12):
+            self.bad_blocks.add((SAMP_BASE + 16 * index) >> 6)
+
+    def write(self, address, value, size):
+        for byte in range(size):
+            self.memory[address + byte] = (value >> (8 * byte)) & 0xFF
+
+    def block(self, address):
+        return sum(self.memory.get(address + byte, 0) << (8 * byte) for byte in range(64))
+
+
+def expected_output(tables, quad, desc_count, samp_count):
+    """Returns (status, null, tex, samp, fault) for one request, where fault is (kind, address) or None."""
+    if quad["null"] or quad["mask"] == 0:
+        return STATUS_OK if not quad["null"] else quad["status"], True, 0, 0, None
+    if quad["op"] > 3:
+        return STATUS_DESC_ERROR, True, 0, 0, (FAULT_DESC_INVALID, 0)
+    if quad["desc"] >= desc_count:
+        return STATUS_DESC_ERROR, True, 0, 0, (FAULT_DESC_INDEX, quad["desc"])
+    if quad["samp"] >= samp_count:
+        return STATUS_DESC_ERROR, True, 0, 0, (FAULT_SAMP_INDEX, quad["samp"])
+    desc_pa = DESC_BASE + 32 * quad["desc"]
+    samp_pa = SAMP_BASE + 16 * quad["samp"]
+    desc, desc_good = tables.descs[quad["desc"]]
+    if desc_pa >> 6 in tables.bad_blocks:
+        return STATUS_DESC_ERROR, True, 0, 0, (FAULT_DESC_BUS, desc_pa)
+    if not desc_good:
+        return STATUS_DESC_ERROR, True, 0, 0, (FAULT_DESC_INVALID, desc_pa)
+    samp, samp_good = tables.samps[quad["samp"]]
+    if samp_pa >> 6 in tables.bad_blocks or not samp_good:
+        return STATUS_DESC_ERROR, True, 0, 0, (FAULT_SAMP_INVALID, samp_pa)
+    return STATUS_OK, False, tex_word(desc), samp_state(samp), None
+
+
+def pack_request(quad):
+    quad_id = fields_to_int([(quad["slot"], 5), (quad["beat"], 3), (quad["warp"], 6), (quad["mask"], 4)])
+    return fields_to_int([(quad_id, 18), (quad["op"], 4), (quad["desc"], 16), (quad["samp"], 12),
+                          (int(quad["null"]), 1), (quad["status"], 3), (quad["lanes"], 4 * LANE_REQ_W)])
+
+
+async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit, flips=False, border_errors=False,
+              inval_at=None):
+    rng = random.Random(seed)
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    tables = Tables(rng, desc_count, samp_count)
+    for name in ("in_valid", "out_ready", "ar_ready", "r_valid", "unpin_valid", "desc_inval_go", "fault_ready",
+                 "border_error_valid", "border_error_record"):
+        getattr(dut, name).value = 0
+    dut.desc_base.value = DESC_BASE
+    dut.samp_base.value = SAMP_BASE
+    dut.desc_count.value = desc_count
+    dut.samp_count.value = samp_count
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    quads = []
+    for serial in range(count):
+        quads.append({"slot": serial % 32, "beat": serial % 8, "warp": rng.randrange(64),
+                      "mask": rng.choice([0, 1, 15, 15, 15, 7]), "op": rng.choice([0, 1, 2, 3] * 10 + [7]),
+                      "desc": rng.randrange(index_range[0]), "samp": rng.randrange(index_range[1]),
+                      "null": rng.random() < 0.05, "status": 0, "lanes": rng.getrandbits(4 * LANE_REQ_W)})
+        if quads[-1]["null"]:
+            quads[-1]["status"] = rng.choice([0, 3])
+    expected = [expected_output(tables, q, desc_count, samp_count) for q in quads]
+    outstanding = []
+    borders = {}
+    fetches = []
+    border_records = []
+    results = []
+    faults = []
+    state = {"done": False}
+
+    async def drive():
+        index = 0
+        while index < len(quads):
+            await RisingEdge(dut.clk)
+            if index == inval_at:
+                # Invalidate once the cache is quiet, as the registers do
+                dut.in_valid.value = 0
+                while len(results) < index or outstanding:
+                    await RisingEdge(dut.clk)
+                dut.desc_inval_go.value = 1
+                await RisingEdge(dut.clk)
+                dut.desc_inval_go.value = 0
+                inval_at_done.append(len(fetches))
+            send = rng.random() < 0.8
+            dut.in_valid.value = int(send)
+            if send:
+                dut.in_data.value = pack_request(quads[index])
+            await ReadOnly()
+            if send and dut.in_ready.value == 1:
+                index += 1
+        await RisingEdge(dut.clk)
+        dut.in_valid.value = 0
+
+    async def memory():
+        pending = []
+        while not state["done"]:
+            await RisingEdge(dut.clk)
+            dut.ar_ready.value = int(rng.random() < 0.7)
+            # Between its beats the read data bus carries other traffic
+            dut.r_valid.value = 0
+            dut.r_data.value = rng.getrandbits(512)
+            dut.r_id.value = rng.randrange(0x80)
+            if pending and pending[0][0] <= 0:
+                _, arid, address = pending.pop(0)
+                dut.r_valid.value = 1
+                dut.r_id.value = arid
+                dut.r_data.value = tables.block(address)
+                dut.r_resp.value = 2 if address >> 6 in tables.bad_blocks else 0
+                dut.r_last.value = 1
+            for item in pending:
+                item[0] -= 1
+            await ReadOnly()
+            if dut.ar_valid.value == 1 and dut.ar_ready.value == 1:
+                assert int(dut.ar_len.value) == 0
+                fetches.append(int(dut.ar_addr.value))
+                pending.append([rng.randrange(2, 20), int(dut.ar_id.value), int(dut.ar_addr.value)])
+            if dut.border_valid.value == 1:
+                borders[int(dut.border_entry.value)] = int(dut.border_color.value)
+
+    async def unpinner():
+        while not state["done"]:
+            await RisingEdge(dut.clk)
+            release = outstanding and (len(outstanding) > hold_limit or rng.random() < 0.3)
+            dut.unpin_valid.value = int(bool(release))
+            dut.border_error_valid.value = 0
+            if release:
+                desc_entry, samp_entry, quad_id, desc_index, real = outstanding.pop(0)
+                dut.unpin_desc_entry.value = desc_entry
+                dut.unpin_samp_entry.value = samp_entry
+                # The filter reports a bad border colour in the cycle it unpins the quad
+                if border_errors and real and rng.random() < 0.1:
+                    record = rng.randrange(2)
+                    dut.border_error_valid.value = 1
+                    dut.border_error_record.value = record
+                    dut.border_error_desc_entry.value = desc_entry
+                    dut.border_error_samp_entry.value = samp_entry
+                    dut.border_error_id.value = quad_id
+                    if record:
+                        border_records.append([7, quad_id, 4, 0, 0, 0, desc_index])
+
+    parity_events = []
+
+    async def upsets():
+        """Flips one stored bit now and then; every hit on it must refetch and still be right."""
+        rams = [(dut.u_dsc.u_desc_ram, 92), (dut.u_dsc.u_level_ram, 417), (dut.u_dsc.u_samp_ram, 54)]
+        flipped = set()
+        while not state["done"]:
+            await RisingEdge(dut.clk)
+            if int(dut.err_event.value) >> 5 & 1:
+                parity_events.append(1)
+            # Parity sees one flip per word, so every word is hit at most once
+            if flips and rng.random() < 0.02:
+                which, entry = rng.randrange(3), rng.randrange(64)
+                if (which, entry) not in flipped:
+                    flipped.add((which, entry))
+                    ram, width = rams[which]
+                    word = ram.mem[entry]
+                    word.value = int(word.value) ^ (1 << rng.randrange(width))
+
+    inval_at_done = []
+    cocotb.start_soon(drive())
+    cocotb.start_soon(memory())
+    cocotb.start_soon(unpinner())
+    cocotb.start_soon(upsets())
+    for _ in range(count * 60 + 5000):
+        await RisingEdge(dut.clk)
+        ready = rng.random() < 0.8
+        fault_ready = rng.random() < 0.7
+        dut.out_ready.value = int(ready)
+        dut.fault_ready.value = int(fault_ready)
+        await ReadOnly()
+        if dut.fault_valid.value == 1 and fault_ready:
+            faults.append(split(int(dut.fault_data.value), [3, 18, 3, 1, 4, 48, 16]))
+        if dut.out_valid.value == 1 and ready:
+            word = int(dut.out_data.value)
+            req, desc_entry, samp_entry, tex, samp = split(word, [18 + 4 + 16 + 12 + 1 + 3 + 4 * LANE_REQ_W, 6, 6,
+                                                                  390 + 26 + 41 + 4 + 1 + 2 + 14 + 14 + 11 + 4, 53])
+            serial = len(results)
+            status, null, want_tex, want_samp, _ = expected[serial]
+            quad = quads[serial]
+            req_fields = split(req, [18, 4, 16, 12, 1, 3, 4 * LANE_REQ_W])
+            assert req_fields[0] == (pack_request(quad) >> (1334 - 18)), f"quad {serial} id"
+            assert req_fields[1:4] == [quad["op"], quad["desc"], quad["samp"]], f"quad {serial} indices"
+            assert req_fields[6] == quad["lanes"], f"quad {serial} lanes"
+            assert (req_fields[4], req_fields[5]) == (int(null), status), \
+                f"quad {serial} null {req_fields[4]} status {req_fields[5]}, want {int(null)} {status}"
+            assert tex == want_tex, f"quad {serial} texture {tex:#x} want {want_tex:#x}"
+            assert samp == want_samp, f"quad {serial} sampler {samp:#x} want {want_samp:#x}"
+            # Every quad holds its entries until the filter lets go, entry 0 for a quad without any
+            if not null:
+                sampler, _ = tables.samps[quad["samp"]]
+                assert borders.get(samp_entry) == sampler["border"], f"quad {serial} border colour"
+            else:
+                assert (desc_entry, samp_entry) == (0, 0), f"quad {serial} entries of a null quad"
+            outstanding.append((desc_entry, samp_entry, pack_request(quad) >> (1334 - 18), quad["desc"], not null))
+            results.append(word)
+        if len(results) == count and len(faults) == sum(1 for e in expected if e[4]) + len(border_records) \
+                and not outstanding:
+            break
+    state["done"] = True
+    good = sum(1 for e in expected if e[4] is None and not e[1])
+    dut._log.info(f"{good} quads with entries, {len(faults)} fault records, {len(fetches)} fetches, "
+                  f"{len(parity_events)} parity refetches")
+    if flips:
+        assert parity_events, "no parity error was hit"
+    assert len(results) == count, f"{len(results)} of {count} quads left"
+    want_faults = [(serial, e[4]) for serial, e in enumerate(expected) if e[4]]
+    assert [f for f in faults if f[0] == 7] == border_records, "border fault records differ"
+    faults = [f for f in faults if f[0] != 7]
+    assert len(faults) == len(want_faults)
+    for (serial, (kind, address)), got in zip(want_faults, faults):
+        quad = quads[serial]
+        quad_id = pack_request(quad) >> (1334 - 18)
+        assert got == [kind, quad_id, STATUS_DESC_ERROR, 0, 0, address, quad["desc"]], \
+            f"fault of quad {serial}: {got} want kind {kind} address {address:#x}"
+    if inval_at is not None:
+        assert inval_at_done, "invalidate never issued"
+    return fetches
+
+
+@cocotb.test()
+async def hits_and_fills(dut):
+    """Few indices: mostly hits after the first fetch of each entry."""
+    fetches = await run(dut, 11, 600, 40, 30, (44, 32), 20)
+    assert len(fetches) <= 40 + 30 + 8
+
+
+@cocotb.test()
+async def invalidate(dut):
+    """An invalidate in the middle makes every entry fetch again."""
+    fetches = await run(dut, 55, 600, 20, 10, (20, 10), 20, inval_at=300)
+    assert len(fetches) > 20 + 10
+
+
+@cocotb.test()
+async def replacement_under_pins(dut):
+    """More indices than entries, with many quads holding their entries."""
+    await run(dut, 22, 800, 300, 200, (300, 200), 70)
+
+
+@cocotb.test()
+async def parity_refetch(dut):
+    """Stored bits flip at random; hits on them refetch and return the right state."""
+    await run(dut, 33, 800, 50, 40, (50, 40), 10, flips=True)
+
+
+@cocotb.test()
+async def border_faults(dut):
+    """Border parity reports from the filter drop the sampler entry and make DATA records."""
+    fetches = await run(dut, 44, 600, 40, 30, (40, 30), 10, border_errors=True)
+    assert len(fetches) > 40 + 30

@@ -1,0 +1,394 @@
+"""Decode and filter bench: random passes against the model of the sampling arithmetic."""
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import filter_model as model
+
+LANES = 4
+TEXELS = 16
+ENTRIES = 64
+STATUS_OK, STATUS_DESC_ERROR, STATUS_BUS_ERROR, STATUS_XLATE_FAULT, STATUS_DATA_ERROR = range(5)
+
+# Field lists of the packed structs, most significant first
+LANE_WEIGHT = [("active", 1), ("linear", 1), ("alpha", 8), ("beta", 8), ("coarse", 1), ("blend", 1),
+               ("level_frac", 8), ("probes", 5)]
+TEXEL_REF = [("valid", 1), ("border", 1), ("corner", 1), ("line", 2), ("bank", 3), ("word", 1), ("half", 1),
+             ("block_texel", 4)]
+QUAD_ID = [("slot", 5), ("beat", 3), ("warp_id", 6), ("lane_mask", 4)]
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+    return word
+
+
+def pack_array(items, width):
+    """Packed array [n-1:0]: element 0 in the low bits."""
+    word = 0
+    for index, item in enumerate(items):
+        word |= item << (index * width)
+    return word
+
+
+def pack_pass(p):
+    mark = (p["first_sub"] << 3) | (p["last_sub"] << 2) | (p["last_pass"] << 1) | p["null_pass"]
+    quad_id = pack(QUAD_ID, p["id"])
+    weights = pack_array([pack(LANE_WEIGHT, w) for w in p["weight"]], 33)
+    info = quad_id
+    for value, width in ((p["status"], 3), (p["desc_entry"], 6), (p["samp_entry"], 6), (p["format"], 4),
+                         (p["srgb"], 1)):
+        info = (info << width) | value
+    info = (info << (33 * LANES)) | weights
+    texels = pack_array([pack(TEXEL_REF, t) for t in p["texel"]], 14)
+    raw = pack_array(p["raw"], 128)
+    word = mark
+    for value, width in ((info, 18 + 3 + 6 + 6 + 4 + 1 + 33 * LANES), (p["xlate_fault"], 1), (p["fault_va"], 48),
+                         (texels, 14 * TEXELS), (raw, 128 * TEXELS)):
+        word = (word << width) | value
+    return word
+
+
+def unpack_result(word):
+    data = word & ((1 << 256) - 1)
+    word >>= 256
+    fault_va = word & ((1 << 48) - 1)
+    word >>= 48
+    xlate = word & 1
+    word >>= 1
+    status = word & 7
+    word >>= 3
+    return {"id": word, "status": status, "xlate_fault": xlate, "fault_va": fault_va, "data": data}
+
+
+def random_half(rng, special):
+    if special and rng.random() < 0.15:
+        return rng.choice([0x7C00, 0xFC00, 0x7E00, 0x7C01, 0x0000, 0x8000, 0x0001, 0x83FF])
+    exponent = rng.randrange(0, 31)
+    return (rng.randrange(2) << 15) | (exponent << 10) | rng.randrange(1024)
+
+
+def random_single(rng, special):
+    if special and rng.random() < 0.15:
+        return rng.choice([0x7F800000, 0xFF800000, 0x7FC00000, 0x7F800001, 0x00000001, 0x807FFFFF, 0, 0x80000000])
+    if rng.random() < 0.05:
+        return rng.randrange(2) << 31 | rng.randrange(1 << 23)
+    if special and rng.random() < 0.4:
+        # Near the ends of the FP32 range, where results flush or overflow
+        exponent = rng.choice([rng.randrange(1, 24), rng.randrange(232, 255)])
+        return (rng.randrange(2) << 31) | (exponent << 23) | rng.randrange(1 << 23)
+    exponent = rng.randrange(100, 150)
+    return (rng.randrange(2) << 31) | (exponent << 23) | rng.randrange(1 << 23)
+
+
+def random_texel_bits(rng, fmt, special):
+    if fmt == model.FMT_RG16F:
+        return random_half(rng, special) | (random_half(rng, special) << 16)
+    if fmt == model.FMT_RGBA16F:
+        return sum(random_half(rng, special) << (16 * c) for c in range(4))
+    if fmt == model.FMT_R32F:
+        return random_single(rng, special)
+    return rng.getrandbits(32)
+
+
+class Quad:
+    """One quad as passes, with the expected result computed lane by lane."""
+
+    def __init__(self, rng, serial, borders, kind, bad_borders=frozenset()):
+        self.rng = rng
+        self.bad_borders = bad_borders
+        self.uses_border = False
+        self.border_error = None
+        self.passes = []
+        self.id = {"slot": serial % 32, "beat": serial % 8, "warp_id": rng.randrange(64),
+                   "lane_mask": rng.randrange(16)}
+        self.desc_entry = rng.randrange(ENTRIES)
+        self.samp_entry = rng.randrange(ENTRIES)
+        self.borders = borders
+        self.kind = kind
+        fmt_choices = [model.FMT_RGBA8, model.FMT_RGB10A2, model.FMT_RG16F, model.FMT_RGBA16F, model.FMT_R32F]
+        if kind in ("nearest", "bilinear", "trilinear", "cube"):
+            fmt_choices += [model.FMT_BC1, model.FMT_BC2, model.FMT_BC3, model.FMT_BC4, model.FMT_BC5]
+        self.format = rng.choice(fmt_choices)
+        srgb_formats = (model.FMT_RGBA8, model.FMT_BC1, model.FMT_BC2, model.FMT_BC3)
+        self.srgb = int(self.format in srgb_formats and rng.random() < 0.4)
+        self.special = kind == "special"
+        if kind == "null":
+            self.build_null()
+        else:
+            self.build()
+
+    def base_pass(self):
+        return {"first_sub": 1, "last_sub": 1, "last_pass": 0, "null_pass": 0, "id": self.id,
+                "status": STATUS_OK, "desc_entry": self.desc_entry, "samp_entry": self.samp_entry,
+                "format": self.format, "srgb": self.srgb, "weight": [{} for _ in range(LANES)],
+                "xlate_fault": 0, "fault_va": 0, "texel": [{} for _ in range(TEXELS)],
+                "raw": [self.rng.getrandbits(128) for _ in range(TEXELS)]}
+
+    def build_null(self):
+        p = self.base_pass()
+        p["null_pass"] = 1
+        p["last_pass"] = 1
+        p["status"] = self.rng.choice([STATUS_OK, STATUS_DESC_ERROR, STATUS_XLATE_FAULT])
+        self.passes = [p]
+        self.expected = {"id": pack(QUAD_ID, self.id), "status": p["status"], "xlate_fault": 0, "fault_va": 0,
+                         "data": 0}
+
+    def place_texel(self, p, texel_index):
+        """Fills one texel reference and its bank row, and returns its FP32 RGBA."""
+        rng = self.rng
+        ref = {"valid": 1, "line": rng.randrange(4), "bank": rng.randrange(8), "word": rng.randrange(2),
+               "half": rng.randrange(2)}
+        if self.format == model.FMT_RGBA16F:
+            ref["half"] = 0
+        if rng.random() < 0.1 and self.kind != "cube":
+            ref["border"] = 1
+        p["texel"][texel_index] = ref
+        if self.format >= model.FMT_BC1:
+            return self.place_block(p, texel_index, ref)
+        bits = random_texel_bits(rng, self.format, self.special)
+        row = p["raw"][texel_index]
+        offset = 64 * ref["word"] + (32 * ref["half"] if self.format != model.FMT_RGBA16F else 0)
+        width = 64 if self.format == model.FMT_RGBA16F else 32
+        row &= ~(((1 << width) - 1) << offset)
+        row |= bits << offset
+        p["raw"][texel_index] = row
+        if ref.get("border"):
+            self.uses_border = True
+            border = self.borders[self.samp_entry]
+            return [model.half_to_single((border >> (16 * c)) & 0xFFFF) for c in range(4)]
+        return model.decode(self.format, self.srgb, bits)
+
+    def place_block(self, p, texel_index, ref):
+        rng = self.rng
+        ref["half"] = 0
+        ref["block_texel"] = rng.randrange(16)
+        if self.format in (model.FMT_BC1, model.FMT_BC4):
+            block = rng.getrandbits(64)
+            row = p["raw"][texel_index] & ~((2**64 - 1) << (64 * ref["word"]))
+            p["raw"][texel_index] = row | (block << (64 * ref["word"]))
+        else:
+            block = rng.getrandbits(128)
+            p["raw"][texel_index] = block
+        if ref.get("border"):
+            self.uses_border = True
+            border = self.borders[self.samp_entry]
+            return [model.half_to_single((border >> (16 * c)) & 0xFFFF) for c in range(4)]
+        return model.decode_bc(self.format, self.srgb, block, ref["block_texel"])
+
+    def build(self):
+        rng = self.rng
+        kind = self.kind
+        max_probes = 1 if kind in ("nearest", "bilinear", "special", "cube") and rng.random() < 0.7 \
+            else rng.randrange(1, 17)
+        lanes = []
+        for lane in range(LANES):
+            active = bool(self.id["lane_mask"] >> lane & 1)
+            lanes.append({
+                "active": active,
+                "linear": int(kind != "nearest" and rng.random() < 0.8),
+                "probes": rng.randrange(1, max_probes + 1) if active else 0,
+                "blend": int(kind in ("trilinear", "special", "cube") and rng.random() < 0.6),
+                "frac": rng.randrange(1, 256),
+            })
+        active_lanes = [l for l in lanes if l["active"]]
+        quad_probes = max([l["probes"] for l in active_lanes], default=1)
+        two_levels = any(l["blend"] for l in active_lanes)
+        values = [[] for _ in range(LANES)]
+        status = STATUS_OK
+        xlate = 0
+        fault_va = 0
+        for probe in range(1, quad_probes + 1):
+            for coarse in ([0, 1] if two_levels else [0]):
+                p = self.base_pass()
+                if kind == "errors" and rng.random() < 0.3:
+                    p["status"] = rng.choice([STATUS_BUS_ERROR, STATUS_DATA_ERROR])
+                    if status == STATUS_OK or (status == STATUS_DATA_ERROR and p["status"] == STATUS_BUS_ERROR):
+                        status = p["status"]
+                if kind == "errors" and rng.random() < 0.1:
+                    p["xlate_fault"] = 1
+                    p["status"] = STATUS_XLATE_FAULT
+                    p["fault_va"] = rng.getrandbits(48)
+                    if not xlate:
+                        fault_va = p["fault_va"]
+                    xlate = 1
+                for lane, info in enumerate(lanes):
+                    in_pass = info["active"] and probe <= info["probes"] and (not coarse or info["blend"])
+                    if not in_pass:
+                        continue
+                    alpha = rng.randrange(256) if info["linear"] else 0
+                    beta = rng.randrange(256) if info["linear"] else 0
+                    if info["linear"] and rng.random() < 0.15:
+                        alpha = 0
+                    p["weight"][lane] = {"active": 1, "linear": info["linear"], "alpha": alpha, "beta": beta,
+                                         "coarse": coarse, "blend": info["blend"], "level_frac": info["frac"],
+                                         "probes": info["probes"]}
+                    taps = 4 if info["linear"] else 1
+                    texels = [self.place_texel(p, lane * 4 + j) for j in range(taps)]
+                    if info["linear"] and kind == "cube" and rng.random() < 0.5:
+                        tap = rng.randrange(4)
+                        p["texel"][lane * 4 + tap]["corner"] = 1
+                        texels[tap] = model.corner(texels[tap ^ 3], texels[tap ^ 2], texels[tap ^ 1])
+                    value = model.bilinear(texels, alpha, beta) if info["linear"] else texels[0]
+                    values[lane].append(value)
+                self.passes.append(p)
+        self.passes[-1]["last_pass"] = 1
+        if xlate:
+            status = STATUS_XLATE_FAULT
+        if self.uses_border and self.samp_entry in self.bad_borders:
+            upstream_data = any(p["status"] == STATUS_DATA_ERROR for p in self.passes)
+            if status == STATUS_OK:
+                status = STATUS_DATA_ERROR
+            record = int(status == STATUS_DATA_ERROR and not upstream_data)
+            self.border_error = (record, self.desc_entry, self.samp_entry, pack(QUAD_ID, self.id))
+        data = 0
+        for lane, info in enumerate(lanes):
+            if not info["active"] or status != STATUS_OK:
+                continue
+            probes = []
+            step = 2 if info["blend"] else 1
+            for index in range(0, len(values[lane]), step):
+                coarse_value = values[lane][index + 1] if info["blend"] else None
+                probes.append((values[lane][index], coarse_value, info["frac"]))
+            halves = model.lane_result(probes)
+            for channel, half in enumerate(halves):
+                data |= half << (16 * (4 * lane + channel))
+        self.expected = {"id": pack(QUAD_ID, self.id), "status": status, "xlate_fault": xlate,
+                         "fault_va": fault_va, "data": data}
+
+
+async def reset(dut):
+    dut.in_valid.value = 0
+    dut.out_ready.value = 0
+    dut.border_valid.value = 0
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
+async def load_borders(dut, borders):
+    for entry, color in enumerate(borders):
+        dut.border_valid.value = 1
+        dut.border_entry.value = entry
+        dut.border_color.value = color
+        await RisingEdge(dut.clk)
+    dut.border_valid.value = 0
+
+
+async def run(dut, seed, kinds, count, stall, bad_borders=frozenset()):
+    rng = random.Random(seed)
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await reset(dut)
+    borders = [sum(random_half(rng, False) << (16 * c) for c in range(4)) for _ in range(ENTRIES)]
+    await load_borders(dut, borders)
+    for entry in bad_borders:
+        word = dut.u_filter.u_border_ram.mem[entry]
+        word.value = int(word.value) ^ (1 << rng.randrange(65))
+    quads = [Quad(rng, serial, borders, rng.choice(kinds), bad_borders) for serial in range(count)]
+    passes = [p for quad in quads for p in quad.passes]
+    expected_unpins = [(q.desc_entry, q.samp_entry) for q in quads]
+
+    async def drive():
+        index = 0
+        while index < len(passes):
+            await RisingEdge(dut.clk)
+            send = rng.random() >= stall
+            dut.in_valid.value = int(send)
+            if send:
+                dut.in_data.value = pack_pass(passes[index])
+            await ReadOnly()
+            if send and dut.in_ready.value == 1:
+                index += 1
+        await RisingEdge(dut.clk)
+        dut.in_valid.value = 0
+
+    cocotb.start_soon(drive())
+    results = []
+    unpins = []
+    border_errors = []
+    timeout = 40 * len(passes) + 2000
+    for _ in range(timeout):
+        await RisingEdge(dut.clk)
+        ready = rng.random() >= stall
+        dut.out_ready.value = int(ready)
+        await ReadOnly()
+        if dut.border_error_valid.value == 1:
+            border_errors.append((int(dut.border_error_record.value), int(dut.border_error_desc_entry.value),
+                                  int(dut.border_error_samp_entry.value), int(dut.border_error_id.value)))
+        if dut.unpin_valid.value == 1:
+            unpins.append((int(dut.unpin_desc_entry.value), int(dut.unpin_samp_entry.value)))
+        if dut.out_valid.value == 1 and ready:
+            results.append(unpack_result(int(dut.out_data.value)))
+        if len(results) == len(quads) and len(unpins) == len(expected_unpins):
+            break
+    assert len(results) == len(quads), f"{len(results)} results for {len(quads)} quads"
+    mismatches = []
+    for serial, (quad, got) in enumerate(zip(quads, results)):
+        if got != quad.expected:
+            mismatches.append((serial, quad.kind, quad.format, quad.srgb, got, quad.expected))
+    for serial, kind, fmt, srgb_flag, got, want in mismatches[:5]:
+        dut._log.error(f"quad {serial} {kind} format {fmt} srgb {srgb_flag}")
+        for lane in range(LANES):
+            g = [(got["data"] >> (16 * (4 * lane + c))) & 0xFFFF for c in range(4)]
+            w = [(want["data"] >> (16 * (4 * lane + c))) & 0xFFFF for c in range(4)]
+            if g != w:
+                dut._log.error(f"  lane {lane} got {[hex(x) for x in g]} want {[hex(x) for x in w]}")
+        for key in ("id", "status", "xlate_fault", "fault_va"):
+            if got[key] != want[key]:
+                dut._log.error(f"  {key} got {got[key]:#x} want {want[key]:#x}")
+    assert not mismatches, f"{len(mismatches)} of {len(quads)} quads differ"
+    assert unpins == expected_unpins, "unpin sequence differs"
+    expected_border_errors = [q.border_error for q in quads if q.border_error]
+    assert border_errors == expected_border_errors, "border parity reports differ"
+    if bad_borders:
+        assert expected_border_errors, "no quad met a bad border colour"
+
+
+@cocotb.test()
+async def nearest_formats(dut):
+    """Nearest single-probe quads over every uncompressed format."""
+    await run(dut, 101, ["nearest"], 300, 0.0)
+
+
+@cocotb.test()
+async def bilinear_border(dut):
+    """Bilinear quads with border texels and zero weights, under stalls."""
+    await run(dut, 202, ["bilinear"], 300, 0.3)
+
+
+@cocotb.test()
+async def trilinear_anisotropic(dut):
+    """Blended levels and up to 16 probes per lane."""
+    await run(dut, 303, ["trilinear", "bilinear"], 200, 0.2)
+
+
+@cocotb.test()
+async def special_values(dut):
+    """Infinities, NaNs and denormals in FP16 and FP32 texels."""
+    await run(dut, 404, ["special"], 300, 0.1)
+
+
+@cocotb.test()
+async def status_and_null(dut):
+    """Null quads, bus and data errors and translation faults mixed with good quads."""
+    await run(dut, 505, ["null", "errors", "bilinear"], 300, 0.3)
+
+
+@cocotb.test()
+async def cube_corners(dut):
+    """Linear footprints with one texel off both edges of a cube face."""
+    await run(dut, 606, ["cube"], 300, 0.2)
+
+
+@cocotb.test()
+async def border_parity(dut):
+    """Flipped bits in the border copy turn the quads that use them into DATA_ERROR."""
+    await run(dut, 707, ["bilinear", "errors", "null"], 300, 0.2, frozenset(range(0, 64, 3)))
