@@ -26,17 +26,14 @@ package abt_pkg;
   localparam int unsigned MAX_ANISO = 16;
   localparam int unsigned PROBE_W = 5;
 
-  // Fixed-point formats: log2 values are signed Q8.8, coordinates signed Q4.24
+  // Fixed point: log2 values are signed Q8.8, coordinates carry 24 fraction bits
   localparam int unsigned LOG_W = 16;
-  localparam int unsigned COORD_INT_W = 4;
   localparam int unsigned COORD_FRAC_W = 24;
-  localparam int unsigned COORD_W = 1 + COORD_INT_W + COORD_FRAC_W;
   localparam logic signed [LOG_W-1:0] LOG_NEG_INF = 16'sh8000;
 
   // Memory side
   localparam int unsigned VA_W = 48;
   localparam int unsigned PA_W = 40;
-  localparam int unsigned LINE_BYTES = 128;
   localparam int unsigned LINE_OFS_W = 7;
   localparam int unsigned LINE_VA_W = VA_W - LINE_OFS_W;
   localparam int unsigned LINE_PA_W = PA_W - LINE_OFS_W;
@@ -68,7 +65,6 @@ package abt_pkg;
   localparam int unsigned TAG_WAY_W = 4;
   localparam int unsigned REFCOUNT_W = 10;
   localparam int unsigned FILL_ENTRIES = 128;
-  localparam int unsigned MISS_ENTRIES = FILL_ENTRIES + 1;
   localparam int unsigned FPFIFO_DEPTH = 512;
   localparam int unsigned FPFIFO_PTR_W = 9;
 
@@ -161,8 +157,6 @@ package abt_pkg;
   // AXI response codes
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // Texture descriptor, 256 bits in memory
   typedef struct packed {
@@ -233,6 +227,7 @@ package abt_pkg;
     quad_tag_t                tag;
     logic [WARP_ID_W-1:0]     warp_id;
     logic [LANES-1:0]         lane_mask;
+    logic [DESC_INDEX_W-1:0]  desc_index;
   } quad_id_t;
 
   typedef struct packed {

@@ -2,8 +2,11 @@
 interface abt_dsc_side_if
   import abt_pkg::*;
 (
+    // Unused inside; kept so that every interface is instantiated alike
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
   // Border colour copy, written when a sampler entry fills
   logic                   border_valid;

@@ -2,8 +2,11 @@
 interface abt_faultq_if
   import abt_pkg::*;
 (
+    // Unused inside; kept so that every interface is instantiated alike
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
   logic                   head_valid;
   fault_rec_t             head;

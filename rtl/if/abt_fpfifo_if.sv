@@ -2,8 +2,11 @@
 interface abt_fpfifo_if
   import abt_pkg::*;
 (
+    // Unused inside; kept so that every interface is instantiated alike
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
   // Entry at the read pointer, with its payload check result
   logic      rd_valid;

@@ -2,8 +2,11 @@
 interface abt_stream_if #(
     parameter type payload_t = logic
 ) (
+    // Unused inside; kept so that every interface is instantiated alike
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
   logic     valid;
   logic     ready;

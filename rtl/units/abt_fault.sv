@@ -141,6 +141,7 @@ module abt_fault
     xlate_record.parked = park_now;
     xlate_record.park_slot = park_now ? park_free : '0;
     xlate_record.address = warp.fault_va;
+    xlate_record.desc_index = warp.fault_id.desc_index;
   end
 
   assign fe_rec.ready = !warp.fault_valid;

@@ -288,6 +288,7 @@ module abt_fe
       stage_id.tag.beat <= pick_beat;
       stage_id.warp_id <= slot_warp_id[pick_slot];
       stage_id.lane_mask <= slot_mask[pick_slot][pick_beat];
+      stage_id.desc_index <= '0;
       stage_cancel <= cancel[pick_slot];
     end
   end
@@ -323,6 +324,9 @@ module abt_fe
         stage_quad.status = STATUS_DATA_ERROR;
       end
     end
+
+    // Fault records name the descriptor, which only the RAM stage knows
+    stage_quad.id.desc_index = stage_quad.desc_index;
   end
 
   // Output FIFO; issue reserves its entry, so the push always finds room
