@@ -163,7 +163,16 @@ SECDED copies. When a payload word is lost, the side array still releases the
 lines and names the quad, and the error waits for the quad's last entry so that
 exactly one DATA_ERROR result goes out. Reference counts and miss entries carry
 SECDED too, because a wrong count could evict a line in use and a wrong slot
-could write a fill over another line.
+could write a fill over another line. A miss entry that cannot be corrected
+closes its line as ERROR with a data flag, and the quads that use it return
+DATA_ERROR rather than BUS_ERROR.
+
+The FIFO head also checks the tag parity of its lines. A READY line needs no
+address and is read as usual. A bad tag is never used as an address, so a
+refetch of such a line reads the recorded physical address, and an ERROR line
+whose fault would name the tag's VA is refetched the same way. When no address
+was recorded, the line is closed with the data flag and a FAULT_DATA record
+without an address.
 
 A bus error on a fill makes the line ERROR, and every quad holding it returns
 BUS_ERROR. A later lookup treats the ERROR line as a miss, so a transient error

@@ -13,6 +13,7 @@ module abt_data_chk
     input logic                                  refetch_valid,
     input logic                                  refetch_ready,
     input logic [SLOT_W-1:0]                     refetch_slot,
+    input logic                                  refetch_va_bad,
     input logic                                  watch_valid,
     input logic                                  rd_valid,
     input logic                                  rd_advance,
@@ -31,7 +32,8 @@ module abt_data_chk
   a_fault_stable: assert property (@(posedge clk) disable iff (!rst_n)
       (fault_valid && !fault_ready) |=> (fault_valid && $stable(fault_data)));
   a_refetch_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (refetch_valid && !refetch_ready) |=> (refetch_valid && $stable(refetch_slot)));
+      (refetch_valid && !refetch_ready)
+      |=> (refetch_valid && $stable(refetch_slot) && $stable(refetch_va_bad)));
 
   // One refetch at a time, and nothing read while it is outstanding
   a_rewind_idle: assert property (@(posedge clk) disable iff (!rst_n)
@@ -47,10 +49,12 @@ module abt_data_chk
   a_retire_or_rewind: assert property (@(posedge clk) disable iff (!rst_n)
       !(retire && rewind));
 
-  // Every data bank of a sub-pass belongs to one of its lines
+  // Every data bank of a sub-pass belongs to one of its lines; border and corner
+  // texels take no line
   for (genvar texel = 0; texel < TEXELS_PER_PASS; texel++) begin : g_texel
     a_bank_one_line: assert property (@(posedge clk) disable iff (!rst_n)
-        (issue && !payload_bad && head_texel[texel].valid && !head_texel[texel].border)
+        (issue && !payload_bad && head_texel[texel].valid && !head_texel[texel].border
+         && !head_texel[texel].corner)
         |-> (bank_line[head_texel[texel].bank] == head_texel[texel].line
              && line_valid[head_texel[texel].line]));
   end
@@ -68,6 +72,7 @@ bind abt_data abt_data_chk u_chk (
     .refetch_valid(line.refetch_valid),
     .refetch_ready(line.refetch_ready),
     .refetch_slot(line.refetch_slot),
+    .refetch_va_bad(line.refetch_va_bad),
     .watch_valid(watch_valid_q),
     .rd_valid(rd.rd_valid),
     .rd_advance(rd.rd_advance),

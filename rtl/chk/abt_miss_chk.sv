@@ -30,7 +30,10 @@ module abt_miss_chk
     input logic [7:0]              xlate_rsp_id,
     input logic                    alloc_valid,
     input logic                    alloc_ready,
+    input logic                    alloc_spare,
     input logic [SLOT_W-1:0]       alloc_slot,
+    input logic [FILL_ENTRIES-1:0] entry_free,
+    input logic [$clog2(FILL_ENTRIES):0] free_count,
     input logic                    update_valid,
     input logic [SLOT_W-1:0]       update_slot,
     input line_state_e             update_state,
@@ -143,6 +146,16 @@ module abt_miss_chk
   // Lines: a fill or refetch owns its slot from allocation or PENDING until READY or ERROR
   a_alloc_idle_slot: assert property (@(posedge clk) disable iff (!rst_n)
       alloc_fire |-> !busy_q[alloc_slot]);
+
+  // Free entry count and the promise the tag stage claims victims on
+  a_free_count: assert property (@(posedge clk) disable iff (!rst_n)
+      free_count == ($clog2(FILL_ENTRIES) + 1)'($countones(entry_free)));
+  a_alloc_ready_free: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ready == (free_count != '0));
+  a_spare_kept: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_spare |=> alloc_ready);
+  a_ready_kept: assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_ready && !alloc_valid) |=> alloc_ready);
   a_fill_owned: assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid |-> busy_q[fill_slot]);
   a_update_owned: assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,7 +200,10 @@ bind abt_miss abt_miss_chk u_chk (
     .xlate_rsp_id(xlate.rsp_id),
     .alloc_valid(line.alloc_valid),
     .alloc_ready(line.alloc_ready),
+    .alloc_spare(line.alloc_spare),
     .alloc_slot(line.alloc_slot),
+    .entry_free(entry_free),
+    .free_count(free_count_q),
     .update_valid(line.update_valid),
     .update_slot(line.update_slot),
     .update_state(line.update_state),

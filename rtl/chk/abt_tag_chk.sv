@@ -30,6 +30,10 @@ module abt_tag_chk
       (alloc_valid && !alloc_ready)
       |=> (alloc_valid && $stable(alloc_slot) && $stable(alloc_line_va)));
 
+  // A victim is written PENDING before the miss table sees it, so the handover never waits
+  a_alloc_taken: assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> alloc_ready);
+
   // Entry slots sit in the bank of their line
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
     a_entry_slot_bank: assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,7 +5,9 @@
 // of a pass are gathered into one pass for decode.
 // A double-bit error or a bad line state rewinds the FIFO to the failing entry
 // and refetches the line, and the third failure of one entry, or an unreadable
-// FIFO payload, ends its quad with a single DATA_ERROR pass.
+// FIFO payload, ends its quad with a single DATA_ERROR pass. A line whose tag
+// has bad parity never lends its VA to a refetch or a fault record, and an ERROR
+// line that would need it for its fault is refetched instead.
 module abt_data
   import abt_pkg::*;
 (
@@ -29,6 +31,8 @@ module abt_data
     logic [TAG_BANKS-1:0]                    line_error;
     logic [TAG_BANKS-1:0]                    line_xlate;
     logic [TAG_BANKS-1:0]                    line_bad;
+    logic [TAG_BANKS-1:0]                    line_data_error;
+    logic [TAG_BANKS-1:0]                    line_tag_bad;
     logic [TAG_BANKS-1:0][LINE_VA_W-1:0]     line_va;
     logic [DATA_BANKS-1:0]                   bank_read;
     logic [DATA_BANKS-1:0][TAG_BANK_W-1:0]   bank_line;
@@ -73,6 +77,7 @@ module abt_data
   logic                                   refetch_valid_q;
   logic [SLOT_W-1:0]                      refetch_slot_q;
   logic [LINE_VA_W-1:0]                   refetch_va_q;
+  logic                                   refetch_va_bad_q;
   logic                                   watch_valid_q;
   logic [SLOT_W-1:0]                      watch_slot_q;
   logic                                   watch_seen;
@@ -94,6 +99,7 @@ module abt_data
   action_e                                action;
   logic                                   end_of_quad;
   logic [DATA_BANKS-1:0]                  bank_double;
+  logic [TAG_BANKS-1:0]                   tag_refetch;
   logic                                   any_single;
   logic                                   fail;
   logic [TAG_BANK_W-1:0]                  fail_line;
@@ -141,15 +147,18 @@ module abt_data
       head.line_error[index] = used && !line.head_state_bad[index]
                                && line.head_state[index] == LINE_ERROR;
       head.line_xlate[index] = line.head_xlate[index];
+      head.line_data_error[index] = line.head_data_error[index];
+      head.line_tag_bad[index] = used && line.head_tag_bad[index];
       head.line_va[index] = line.head_line_va[index];
       head_line_done[index] = !used || head.line_bad[index] || head_line_ready[index]
                               || head.line_error[index];
     end
 
+    // Border and cube corner texels have no line and read no bank
     bank_used = '0;
     head.bank_line = '0;
     for (int texel = TEXELS_PER_PASS - 1; texel >= 0; texel--) begin
-      if (head_texel[texel].valid && !head_texel[texel].border) begin
+      if (head_texel[texel].valid && !head_texel[texel].border && !head_texel[texel].corner) begin
         bank_used[head_texel[texel].bank] = 1'b1;
         head.bank_line[head_texel[texel].bank] = head_texel[texel].line;
       end
@@ -240,11 +249,19 @@ module abt_data
       any_single = any_single || (check_q.bank_read[bank] && |check_single_q[bank]);
     end
 
-    fail = |check_q.line_bad || |bank_double;
+    // An ERROR line whose fault needs the VA cannot use a bad tag
+    tag_refetch = check_q.line_tag_bad & check_q.line_error & ~check_q.line_data_error;
+
+    fail = |check_q.line_bad || |bank_double || |tag_refetch;
     fail_line = '0;
     for (int bank = DATA_BANKS - 1; bank >= 0; bank--) begin
       if (bank_double[bank]) begin
         fail_line = check_q.bank_line[bank];
+      end
+    end
+    for (int index = TAG_BANKS - 1; index >= 0; index--) begin
+      if (tag_refetch[index]) begin
+        fail_line = TAG_BANK_W'(index);
       end
     end
     for (int index = TAG_BANKS - 1; index >= 0; index--) begin
@@ -304,14 +321,16 @@ module abt_data
   end
 
   // Refetch request. The miss table marks the slot PENDING some clocks after it
-  // takes the request, so the head stays blocked until we have seen the slot
-  // leave READY. Otherwise the rewound entry could read the old row again.
+  // takes the request, so the head stays blocked until we have seen that mark, or
+  // the data flag of a refetch that could not go out. Otherwise the rewound entry
+  // could check the old row or the old ERROR state again.
   always_comb begin
     watch_seen = 1'b0;
     for (int index = 0; index < TAG_BANKS; index++) begin
       if (rd.rd_valid && rd.rd_entry.side.line_valid[index]
-          && rd.rd_entry.side.line_slot[index] == watch_slot_q
-          && !line.head_state_bad[index] && line.head_state[index] != LINE_READY) begin
+          && rd.rd_entry.side.line_slot[index] == watch_slot_q && !line.head_state_bad[index]
+          && (line.head_state[index] == LINE_PENDING
+              || (line.head_state[index] == LINE_ERROR && line.head_data_error[index]))) begin
         watch_seen = 1'b1;
       end
     end
@@ -339,6 +358,7 @@ module abt_data
     if (check_rewind) begin
       refetch_slot_q <= check_q.entry.side.line_slot[fail_line];
       refetch_va_q <= check_q.line_va[fail_line];
+      refetch_va_bad_q <= check_q.line_tag_bad[fail_line];
     end
     if (refetch_valid_q && line.refetch_ready) begin
       watch_slot_q <= refetch_slot_q;
@@ -348,6 +368,7 @@ module abt_data
   assign line.refetch_valid = refetch_valid_q;
   assign line.refetch_slot = refetch_slot_q;
   assign line.refetch_line_va = refetch_va_q;
+  assign line.refetch_va_bad = refetch_va_bad_q;
 
   // Pass assembly
   always_comb begin
@@ -383,6 +404,7 @@ module abt_data
       line_rank[index] = RANK_UNUSED;
       for (int texel = TEXELS_PER_PASS - 1; texel >= 0; texel--) begin
         if (check_q.entry.payload.texel[texel].valid && !check_q.entry.payload.texel[texel].border
+            && !check_q.entry.payload.texel[texel].corner
             && check_q.entry.payload.texel[texel].line == TAG_BANK_W'(index)) begin
           line_rank[index] = RANK_W'(texel);
         end
@@ -398,6 +420,8 @@ module abt_data
             pass_next.xlate_fault = 1'b1;
             pass_next.fault_va = {check_q.line_va[index], LINE_OFS_W'(0)};
           end
+        end else if (check_q.line_data_error[index]) begin
+          status = merge_status(status, STATUS_DATA_ERROR);
         end else begin
           status = merge_status(status, STATUS_BUS_ERROR);
           if (line_rank[index] < bus_rank_next) begin
@@ -462,7 +486,7 @@ module abt_data
     fault_next.kind = FAULT_DATA;
     fault_next.id = check_q.entry.side.id;
     fault_next.status = STATUS_DATA_ERROR;
-    if (action == ACT_DATA_ERROR) begin
+    if (action == ACT_DATA_ERROR && !check_q.line_tag_bad[fail_line]) begin
       fault_next.address = {check_q.line_va[fail_line], LINE_OFS_W'(0)};
     end
   end
@@ -495,6 +519,8 @@ module abt_data
     err_event[CNT_STATE_PARITY] = check_go
                                   && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
                                   && |check_q.line_bad;
+    err_event[CNT_TAG_PARITY] = check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
+                                && check_q.line_tag_bad[fail_line];
     err_event[CNT_FIFO_DBE] = check_retire && check_q.payload_bad;
   end
 endmodule

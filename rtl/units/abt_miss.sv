@@ -2,7 +2,7 @@
 // translation, one two-beat AR and its R beats, which go straight into the data store, and then
 // sets the line state. One more entry refetches a slot after an uncorrectable error, and the
 // descriptor client shares the AR channel. Entry fields are kept with SECDED, and an entry whose
-// word cannot be corrected drops its fill and leaves its line in ERROR.
+// word cannot be corrected drops its fill and leaves its line in ERROR with the data flag.
 module abt_miss
   import abt_pkg::*;
 (
@@ -29,6 +29,7 @@ module abt_miss
     output logic [PERF_COUNTERS-1:0] perf_event
 );
   localparam int unsigned ENTRY_W = $clog2(FILL_ENTRIES);
+  localparam int unsigned COUNT_W = ENTRY_W + 1;
   localparam int unsigned REQUESTER_W = 8;
   localparam int unsigned PAGE_OFS_W = 12;
   localparam int unsigned PAGE_LINE_W = PAGE_OFS_W - LINE_OFS_W;
@@ -42,7 +43,6 @@ module abt_miss
   localparam logic [2:0] AR_SIZE_64B = 3'd6;
   localparam logic [1:0] AR_BURST_INCR = 2'b01;
   localparam logic [7:0] AR_LEN_LINE = 8'd1;
-  localparam logic [1:0] CLIENT_ID_TOP = 2'b11;
 
   typedef enum logic [2:0] {
     ENTRY_FREE       = 3'd0,
@@ -50,19 +50,8 @@ module abt_miss
     ENTRY_XLATE_WAIT = 3'd2,
     ENTRY_AR         = 3'd3,
     ENTRY_DATA       = 3'd4,
-    ENTRY_CLOSE     = 3'd5
+    ENTRY_CLOSE      = 3'd5
   } entry_state_e;
-
-  typedef enum logic [2:0] {
-    REFETCH_FREE       = 3'd0,
-    REFETCH_OWNER      = 3'd1,
-    REFETCH_LOOKUP     = 3'd2,
-    REFETCH_XLATE      = 3'd3,
-    REFETCH_XLATE_WAIT = 3'd4,
-    REFETCH_AR         = 3'd5,
-    REFETCH_DATA       = 3'd6,
-    REFETCH_CLOSE     = 3'd7
-  } refetch_state_e;
 
   typedef enum logic [1:0] {
     CLOSE_XLATE = 2'd0,
@@ -96,200 +85,171 @@ module abt_miss
   localparam int unsigned REF_W = $bits(entry_ref_t);
   localparam int unsigned STORED_REF_W = ECC_CHECK_W + REF_W;
   localparam int unsigned ENTRY_WORD_W = $bits(entry_word_t);
-  localparam int unsigned STORED_WORD_W = ECC_CHECK_W + ENTRY_WORD_W;
-  localparam int unsigned STORED_PA_W = ECC_CHECK_W + LINE_PA_W;
 
-  // Words held in flops keep only their check and data bits; the zero padding is put back
-  // for the decoder
+  // Reference words held in flops keep only their check and data bits; the zero padding is
+  // put back for the decoder
   function automatic logic [ECC_WORD_W-1:0] ref_code(input logic [STORED_REF_W-1:0] stored);
     return {stored[STORED_REF_W-1:REF_W], (ECC_DATA_W - REF_W)'(0), stored[REF_W-1:0]};
   endfunction
 
-  function automatic logic [ECC_WORD_W-1:0] word_code(input logic [STORED_WORD_W-1:0] stored);
-    return {stored[STORED_WORD_W-1:ENTRY_WORD_W], (ECC_DATA_W - ENTRY_WORD_W)'(0),
-            stored[ENTRY_WORD_W-1:0]};
-  endfunction
-
-  function automatic logic [ECC_WORD_W-1:0] pa_code(input logic [STORED_PA_W-1:0] stored);
-    return {stored[STORED_PA_W-1:LINE_PA_W], (ECC_DATA_W - LINE_PA_W)'(0), stored[LINE_PA_W-1:0]};
-  endfunction
-
   // Entry table
-  entry_state_e               entry_state_q[FILL_ENTRIES];
-  close_kind_e                    entry_close_kind_q[FILL_ENTRIES];
-  logic [FILL_ENTRIES-1:0]    entry_beat_q;
-  logic [FILL_ENTRIES-1:0]    entry_error_q;
-  logic [FILL_ENTRIES-1:0]    entry_drop_q;
-  logic [STORED_REF_W-1:0]    entry_ref_q[FILL_ENTRIES];
-  logic [FILL_ENTRIES-1:0]    entry_free;
-  logic [FILL_ENTRIES-1:0]    entry_xlate;
-  logic [FILL_ENTRIES-1:0]    entry_ar;
+  entry_state_e                entry_state_q[FILL_ENTRIES];
+  close_kind_e                 entry_close_kind_q[FILL_ENTRIES];
+  logic [FILL_ENTRIES-1:0]     entry_beat_q;
+  logic [FILL_ENTRIES-1:0]     entry_error_q;
+  logic [FILL_ENTRIES-1:0]     entry_drop_q;
+  logic [STORED_REF_W-1:0]     entry_ref_q[FILL_ENTRIES];
+  logic [FILL_ENTRIES-1:0]     entry_free;
+  logic [FILL_ENTRIES-1:0]     entry_xlate;
+  logic [FILL_ENTRIES-1:0]     entry_ar;
   logic [CLOSE_CANDIDATES-1:0] entry_close;
 
   // Slot owners and recorded physical addresses
-  logic                       slot_release;
-  logic [SLOT_W-1:0]          slot_release_slot;
-  logic                       refetch_owned;
-  logic                       pa_good;
-  logic [LINE_PA_W-1:0]       pa_lookup;
+  logic                        slot_release;
+  logic [SLOT_W-1:0]           slot_release_slot;
+  logic                        pa_good;
+  logic [LINE_PA_W-1:0]        pa_lookup;
 
   // Allocation
-  logic                       alloc_found;
-  logic [ENTRY_W-1:0]         alloc_entry;
-  logic                       alloc_fire;
-  logic [ECC_WORD_W-1:0]      alloc_ref_code;
-  logic [ECC_WORD_W-1:0]      alloc_word_code;
+  logic                        alloc_found;
+  logic [ENTRY_W-1:0]          alloc_entry;
+  logic                        alloc_fire;
+  logic [COUNT_W-1:0]          free_count_q;
+  logic                        fill_freed;
+  logic                        close_freed;
+  logic [ECC_WORD_W-1:0]       alloc_ref_code;
+  logic [ECC_WORD_W-1:0]       alloc_word_code;
 
   // Entry word RAM, shared by translation issue and entry close
-  logic                       word_read;
-  logic [ENTRY_W-1:0]         word_raddr;
-  logic [ECC_WORD_W-1:0]      word_rdata;
-  logic [ECC_DATA_W-1:0]      word_data;
-  logic                       word_bad;
-  entry_word_t                word_fields;
+  logic                        word_read;
+  logic [ENTRY_W-1:0]          word_raddr;
+  logic [ECC_WORD_W-1:0]       word_rdata;
+  logic [ECC_DATA_W-1:0]       word_data;
+  logic                        word_bad;
+  entry_word_t                 word_fields;
 
   // Translation issue
-  logic                       x_found;
-  logic [ENTRY_W-1:0]         x_entry;
-  logic                       x_credit;
-  logic                       x0_refetch;
-  logic                       x0_fill;
-  logic                       x1_valid_q;
-  logic                       x1_refetch_q;
-  logic [ENTRY_W-1:0]         x1_entry_q;
-  logic                       x1_push;
-  logic                       x1_meta;
-  xlate_req_t                 x1_request;
-  xlate_req_t                 xq_out;
-  logic [QUEUE_COUNT_W-1:0]   xq_count;
+  logic                        x_found;
+  logic [ENTRY_W-1:0]          x_entry;
+  logic                        x_credit;
+  logic                        x0_refetch;
+  logic                        x0_fill;
+  logic                        x1_valid_q;
+  logic                        x1_refetch_q;
+  logic [ENTRY_W-1:0]          x1_entry_q;
+  logic                        x1_push;
+  logic                        x1_meta;
+  xlate_req_t                  x1_request;
+  xlate_req_t                  xq_out;
+  logic [QUEUE_COUNT_W-1:0]    xq_count;
 
   // Translation response
-  logic                       rsp_fill;
-  logic                       rsp_refetch;
-  logic [ENTRY_W-1:0]         rsp_entry;
-  logic [ECC_WORD_W-1:0]      rsp_ppn_code;
+  logic                        rsp_fill;
+  logic [ENTRY_W-1:0]          rsp_entry;
+  logic [ECC_WORD_W-1:0]       rsp_ppn_code;
 
   // AR issue of fills
-  logic                       a_found;
-  logic [ENTRY_W-1:0]         a_entry;
-  logic                       a_credit;
-  logic                       a0_go;
-  logic                       a1_valid_q;
-  logic [ENTRY_W-1:0]         a1_entry_q;
-  logic [ECC_WORD_W-1:0]      ppn_rdata;
-  logic [ECC_DATA_W-1:0]      ppn_data;
-  logic                       ppn_bad;
-  logic [ECC_DATA_W-1:0]      a1_ref_data;
-  logic                       a1_ref_bad;
-  entry_ref_t                 a1_ref;
-  logic [LINE_PA_W-1:0]       a1_line_pa;
-  logic                       a1_push;
-  logic                       a1_meta;
-  fill_ar_t                   aq_out;
-  logic                       aq_valid;
-  logic [QUEUE_COUNT_W-1:0]   aq_count;
+  logic                        a_found;
+  logic [ENTRY_W-1:0]          a_entry;
+  logic                        a_credit;
+  logic                        a0_go;
+  logic                        a1_valid_q;
+  logic [ENTRY_W-1:0]          a1_entry_q;
+  logic [ECC_WORD_W-1:0]       ppn_rdata;
+  logic [ECC_DATA_W-1:0]       ppn_data;
+  logic                        ppn_bad;
+  logic [ECC_DATA_W-1:0]       a1_ref_data;
+  logic                        a1_ref_bad;
+  entry_ref_t                  a1_ref;
+  logic [LINE_PA_W-1:0]        a1_line_pa;
+  logic                        a1_push;
+  logic                        a1_meta;
+  fill_ar_t                    aq_out;
+  logic                        aq_valid;
+  logic [QUEUE_COUNT_W-1:0]    aq_count;
 
   // AR channel
-  logic                       ar_valid_q;
-  logic [AXI_ID_W-1:0]        ar_id_q;
-  logic [AXI_ADDR_W-1:0]      ar_addr_q;
-  logic [7:0]                 ar_len_q;
-  logic [2:0]                 ar_size_q;
-  logic [1:0]                 ar_burst_q;
-  logic                       ar_load;
-  logic                       refetch_ar_want;
-  logic                       refetch_ar_go;
-  logic                       client_ar_go;
-  logic                       fill_ar_go;
+  logic                        ar_valid_q;
+  logic [AXI_ID_W-1:0]         ar_id_q;
+  logic [AXI_ADDR_W-1:0]       ar_addr_q;
+  logic [7:0]                  ar_len_q;
+  logic [2:0]                  ar_size_q;
+  logic [1:0]                  ar_burst_q;
+  logic                        ar_load;
+  logic                        refetch_ar_go;
+  logic                        client_ar_go;
+  logic                        fill_ar_go;
 
-  // R channel
-  logic                       rready_q;
-  logic                       r0_valid_q;
-  logic [AXI_ID_W-1:0]        r0_id_q;
-  logic [AXI_DATA_W-1:0]      r0_data_q;
-  logic [1:0]                 r0_resp_q;
-  logic                       r0_last_q;
-  logic                       r0_fill;
-  logic                       r0_refetch;
-  logic                       r0_client;
-  logic [ENTRY_W-1:0]         r0_entry;
-  logic [ECC_DATA_W-1:0]      r0_ref_data;
-  logic                       r0_ref_bad;
-  entry_ref_t                 r0_ref;
-  logic                       r0_error;
-  logic                       r0_beat;
-  logic [SLOT_W-1:0]          r0_slot;
-  logic                       r0_drop;
-  logic                       r0_new_drop;
-  logic                       r0_write;
-  logic                       r0_last;
-  logic                       r0_line_error;
-  logic                       r0_done;
-  logic                       fill_valid_q;
-  logic [SLOT_W-1:0]          fill_slot_q;
-  logic                       fill_half_q;
-  logic [AXI_DATA_W-1:0]      fill_data_q;
+  // R beats
+  logic [ENTRY_W-1:0]          r_entry;
+  logic                        r_valid;
+  logic                        r_fill;
+  logic                        r_refetch;
+  logic                        r_error;
+  logic                        r_last;
+  logic                        r_drop;
+  logic                        r_new_drop;
+  logic                        r_line_error;
+  logic                        r_done;
+  logic [SLOT_W-1:0]           r_slot;
 
   // Line state updates
-  logic                       update_from_r;
-  logic                       update_from_close;
-  logic                       update_from_refetch;
-  logic                       update_valid_q;
-  logic [SLOT_W-1:0]          update_slot_q;
-  line_state_e                update_state_q;
-  logic                       update_xlate_q;
+  logic                        update_from_r;
+  logic                        update_from_close;
+  logic                        update_from_refetch;
+  logic                        update_valid_q;
+  logic [SLOT_W-1:0]           update_slot_q;
+  line_state_e                 update_state_q;
+  logic                        update_xlate_q;
+  logic                        update_data_error_q;
 
   // Refetch entry
-  refetch_state_e             refetch_state_q;
-  logic [STORED_WORD_W-1:0]   refetch_word_q;
-  logic [STORED_PA_W-1:0]     refetch_pa_q;
-  logic                       refetch_drop_q;
-  logic [ECC_WORD_W-1:0]      refetch_word_code;
-  logic [ECC_DATA_W-1:0]      refetch_word_data;
-  logic                       refetch_word_corrected;
-  logic                       refetch_word_bad;
-  entry_word_t                refetch_fields;
-  logic [SLOT_W-1:0]          refetch_slot;
-  logic [LINE_VA_W-1:0]       refetch_va;
-  logic                       refetch_lost;
-  logic                       refetch_pa_load;
-  logic [LINE_PA_W-1:0]       refetch_pa_next;
-  logic [ECC_WORD_W-1:0]      refetch_pa_code;
-  logic [ECC_DATA_W-1:0]      refetch_pa_data;
-  logic                       refetch_pa_corrected;
-  logic                       refetch_pa_bad;
-  logic [LINE_PA_W-1:0]       refetch_pa;
-  logic                       refetch_beat_q;
-  logic                       refetch_error_q;
-  close_kind_e                    refetch_close_kind_q;
+  logic [SLOT_W-1:0]           refetch_slot;
+  logic                        refetch_owned;
+  logic                        refetch_update_want;
+  logic                        refetch_xlate_want;
+  logic [LINE_VA_W-1:0]        refetch_va;
+  logic                        refetch_rsp;
+  logic                        refetch_ar_want;
+  logic [LINE_PA_W-1:0]        refetch_pa;
+  logic                        refetch_beat_wait;
+  logic                        refetch_beat_second;
+  logic                        refetch_beat_drop;
+  logic                        refetch_error_held;
+  logic                        refetch_close;
+  logic                        refetch_close_bus;
+  logic                        refetch_close_xlate;
+  logic                        refetch_slot_good;
+  logic                        refetch_va_good;
+  logic                        refetch_lost;
 
   // Entry close: line ERROR and fault record
-  logic                       close_word_read;
-  logic [ENTRY_W-1:0]         close_word_entry;
-  logic [CLOSE_INDEX_W-1:0]  close_entry;
-  logic                       close_is_refetch;
-  close_kind_e                    close_kind;
-  logic [ECC_DATA_W-1:0]      close_ref_data;
-  logic                       close_ref_bad;
-  entry_ref_t                 close_ref;
-  logic                       close_update_valid;
-  logic [SLOT_W-1:0]          close_update_slot;
-  logic                       close_update_xlate;
-  logic                       close_done;
-  logic                       close_meta;
+  logic                        close_word_read;
+  logic [ENTRY_W-1:0]          close_word_entry;
+  logic [CLOSE_INDEX_W-1:0]    close_entry;
+  logic                        close_is_refetch;
+  close_kind_e                 close_kind;
+  logic [ECC_DATA_W-1:0]       close_ref_data;
+  logic                        close_ref_bad;
+  entry_ref_t                  close_ref;
+  logic                        close_update_valid;
+  logic [SLOT_W-1:0]           close_update_slot;
+  logic                        close_update_xlate;
+  logic                        close_update_data_error;
+  logic                        close_done;
+  logic                        close_meta;
 
   // Corrected words and queue space need no action
-  logic                       word_corrected;
-  logic                       ppn_corrected;
-  logic                       a1_ref_corrected;
-  logic                       r0_ref_corrected;
-  logic                       close_ref_corrected;
-  logic                       xq_ready;
-  logic                       aq_ready;
+  logic                        word_corrected;
+  logic                        ppn_corrected;
+  logic                        a1_ref_corrected;
+  logic                        close_ref_corrected;
+  logic                        xq_ready;
+  logic                        aq_ready;
 
   // Events
-  logic [ERR_COUNTERS-1:0]    err_event_q;
-  logic [PERF_COUNTERS-1:0]   perf_event_q;
+  logic [ERR_COUNTERS-1:0]     err_event_q;
+  logic [PERF_COUNTERS-1:0]    perf_event_q;
 
   always_comb begin
     for (int e = 0; e < FILL_ENTRIES; e++) begin
@@ -298,7 +258,7 @@ module abt_miss
       entry_ar[e] = (entry_state_q[e] == ENTRY_AR);
       entry_close[e] = (entry_state_q[e] == ENTRY_CLOSE);
     end
-    entry_close[FILL_ENTRIES] = (refetch_state_q == REFETCH_CLOSE);
+    entry_close[FILL_ENTRIES] = refetch_close;
   end
 
   // Allocation
@@ -316,6 +276,21 @@ module abt_miss
 
   assign line.alloc_ready = alloc_found;
   assign alloc_fire = line.alloc_valid && alloc_found;
+
+  // Free entries are counted so that the tag stage can claim a victim a cycle ahead
+  assign fill_freed = r_fill && r_last && !r_drop && !r_line_error;
+  assign close_freed = close_done && !close_is_refetch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count_q <= COUNT_W'(FILL_ENTRIES);
+    end else begin
+      free_count_q <= free_count_q - COUNT_W'(alloc_fire) + COUNT_W'(fill_freed)
+                      + COUNT_W'(close_freed);
+    end
+  end
+
+  assign line.alloc_spare = free_count_q >= COUNT_W'(2);
 
   abt_secded_enc u_ref_enc (
       .data(ECC_DATA_W'({line.alloc_line_va[PAGE_LINE_W-1:0], line.alloc_slot})),
@@ -371,7 +346,7 @@ module abt_miss
   );
 
   assign x_credit = (QUEUE_COUNT_W'(xq_count) + QUEUE_COUNT_W'(x1_valid_q)) < QUEUE_COUNT_W'(QUEUE_DEPTH);
-  assign x0_refetch = (refetch_state_q == REFETCH_XLATE) && x_credit;
+  assign x0_refetch = refetch_xlate_want && x_credit;
   assign x0_fill = !x0_refetch && x_found && x_credit && !close_word_read;
 
   always_ff @(posedge clk) begin
@@ -422,8 +397,7 @@ module abt_miss
   assign rsp_entry = xlate.rsp_id[ENTRY_W-1:0];
   assign rsp_fill = xlate.rsp_valid && !xlate.rsp_id[REQUESTER_W-1]
                     && (entry_state_q[rsp_entry] == ENTRY_XLATE_WAIT);
-  assign rsp_refetch = xlate.rsp_valid && (xlate.rsp_id == REFETCH_REQUESTER)
-                       && (refetch_state_q == REFETCH_XLATE_WAIT);
+  assign refetch_rsp = xlate.rsp_valid && (xlate.rsp_id == REFETCH_REQUESTER);
 
   abt_secded_enc u_ppn_enc (
       .data(ECC_DATA_W'(xlate.rsp_ppn)),
@@ -506,8 +480,8 @@ module abt_miss
   );
 
   // Slot table; a fill records its address as its AR is queued
-  assign slot_release = (update_from_r && r0_fill) || (update_from_close && !close_is_refetch);
-  assign slot_release_slot = update_from_r ? r0_slot : close_update_slot;
+  assign slot_release = (update_from_r && r_fill) || (update_from_close && !close_is_refetch);
+  assign slot_release_slot = update_from_r ? r_slot : close_update_slot;
 
   abt_miss_slots u_slots (
       .clk(clk),
@@ -528,7 +502,6 @@ module abt_miss
 
   // AR channel: refetch, then the descriptor client, then fills
   assign ar_load = !ar_valid_q || m_axi_arready;
-  assign refetch_ar_want = (refetch_state_q == REFETCH_AR) && !refetch_pa_bad && !refetch_drop_q;
   assign refetch_ar_go = ar_load && refetch_ar_want;
   assign client_ar_go = ar_load && !refetch_ar_want && client.ar_valid;
   assign fill_ar_go = ar_load && !refetch_ar_want && !client.ar_valid && aq_valid;
@@ -569,85 +542,54 @@ module abt_miss
   assign m_axi_arsize = ar_size_q;
   assign m_axi_arburst = ar_burst_q;
 
-  // R channel: register the beat, then route it by ID
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rready_q <= 1'b0;
-      r0_valid_q <= 1'b0;
-    end else begin
-      rready_q <= 1'b1;
-      r0_valid_q <= m_axi_rvalid && rready_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (m_axi_rvalid && rready_q) begin
-      r0_id_q <= m_axi_rid;
-      r0_data_q <= m_axi_rdata;
-      r0_resp_q <= m_axi_rresp;
-      r0_last_q <= m_axi_rlast;
-    end
-  end
-
-  assign m_axi_rready = rready_q;
-
-  assign r0_entry = r0_id_q[ENTRY_W-1:0];
-  assign r0_fill = r0_valid_q && !r0_id_q[AXI_ID_W-1] && (entry_state_q[r0_entry] == ENTRY_DATA);
-  assign r0_refetch = r0_valid_q && (r0_id_q == ARID_REFETCH) && (refetch_state_q == REFETCH_DATA);
-  assign r0_client = r0_valid_q && (r0_id_q[AXI_ID_W-1 -: 2] == CLIENT_ID_TOP);
-
-  abt_secded_dec u_r0_ref_dec (
-      .code(ref_code(entry_ref_q[r0_entry])),
-      .data(r0_ref_data),
-      .single_error(r0_ref_corrected),
-      .double_error(r0_ref_bad)
+  // R channel
+  abt_miss_route #(
+      .ENTRIES(FILL_ENTRIES)
+  ) u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .entry(r_entry),
+      .entry_wait(entry_state_q[r_entry] == ENTRY_DATA),
+      .entry_ref_code(ref_code(entry_ref_q[r_entry])),
+      .entry_second(entry_beat_q[r_entry]),
+      .entry_error_held(entry_error_q[r_entry]),
+      .entry_drop_held(entry_drop_q[r_entry]),
+      .refetch_wait(refetch_beat_wait),
+      .refetch_second(refetch_beat_second),
+      .refetch_drop(refetch_beat_drop),
+      .refetch_error_held(refetch_error_held),
+      .refetch_slot(refetch_slot),
+      .beat_valid(r_valid),
+      .fill_beat(r_fill),
+      .refetch_beat(r_refetch),
+      .beat_error(r_error),
+      .beat_last(r_last),
+      .beat_drop(r_drop),
+      .beat_new_drop(r_new_drop),
+      .burst_error(r_line_error),
+      .burst_done(r_done),
+      .beat_slot(r_slot),
+      .fill_valid(line.fill_valid),
+      .fill_slot(line.fill_slot),
+      .fill_half(line.fill_half),
+      .fill_data(line.fill_data),
+      .client_valid(client.r_valid),
+      .client_id(client.r_id),
+      .client_data(client.r_data),
+      .client_resp(client.r_resp),
+      .client_last(client.r_last)
   );
 
-  assign r0_ref = r0_ref_data[REF_W-1:0];
-  assign r0_error = r0_resp_q[1];
-  assign r0_beat = r0_refetch ? refetch_beat_q : entry_beat_q[r0_entry];
-  assign r0_slot = r0_refetch ? refetch_slot : r0_ref.slot;
-  assign r0_drop = (r0_fill && (entry_drop_q[r0_entry] || r0_ref_bad))
-                   || (r0_refetch && (refetch_drop_q || refetch_word_bad));
-  assign r0_new_drop = r0_fill && r0_ref_bad && !entry_drop_q[r0_entry];
-  assign r0_write = (r0_fill || r0_refetch) && !r0_drop && !r0_error;
-  assign r0_last = (r0_fill || r0_refetch) && r0_beat;
-  assign r0_line_error = r0_error || (r0_refetch ? refetch_error_q : entry_error_q[r0_entry]);
-  assign r0_done = r0_last && !r0_drop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_valid_q <= 1'b0;
-    end else begin
-      fill_valid_q <= r0_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r0_write) begin
-      fill_slot_q <= r0_slot;
-      fill_half_q <= r0_beat;
-      fill_data_q <= r0_data_q;
-    end
-  end
-
-  assign line.fill_valid = fill_valid_q;
-  assign line.fill_slot = fill_slot_q;
-  assign line.fill_half = fill_half_q;
-  assign line.fill_data = fill_data_q;
-
-  assign client.r_valid = r0_client;
-  assign client.r_id = r0_id_q;
-  assign client.r_data = r0_data_q;
-  assign client.r_resp = r0_resp_q;
-  assign client.r_last = r0_last_q;
-
   // Line state updates: a completed burst, then an entry close, then a refetch start
-  assign update_from_r = r0_done;
+  assign update_from_r = r_done;
   assign update_from_close = close_update_valid && !update_from_r;
-  assign update_from_refetch = (refetch_state_q == REFETCH_OWNER) && !refetch_owned && !refetch_lost
-                               && !refetch_drop_q
-                               && !update_from_r && !update_from_close;
+  assign update_from_refetch = refetch_update_want && !update_from_r && !update_from_close;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -655,20 +597,24 @@ module abt_miss
       update_slot_q <= '0;
       update_state_q <= LINE_INVALID;
       update_xlate_q <= 1'b0;
+      update_data_error_q <= 1'b0;
     end else begin
       update_valid_q <= update_from_r || update_from_close || update_from_refetch;
       if (update_from_r) begin
-        update_slot_q <= r0_slot;
-        update_state_q <= r0_line_error ? LINE_ERROR : LINE_READY;
+        update_slot_q <= r_slot;
+        update_state_q <= r_line_error ? LINE_ERROR : LINE_READY;
         update_xlate_q <= 1'b0;
+        update_data_error_q <= 1'b0;
       end else if (update_from_close) begin
         update_slot_q <= close_update_slot;
         update_state_q <= LINE_ERROR;
         update_xlate_q <= close_update_xlate;
+        update_data_error_q <= close_update_data_error;
       end else if (update_from_refetch) begin
         update_slot_q <= refetch_slot;
         update_state_q <= LINE_PENDING;
         update_xlate_q <= 1'b0;
+        update_data_error_q <= 1'b0;
       end
     end
   end
@@ -677,6 +623,7 @@ module abt_miss
   assign line.update_slot = update_slot_q;
   assign line.update_state = update_state_q;
   assign line.update_xlate = update_xlate_q;
+  assign line.update_data_error = update_data_error_q;
 
   // Fill entries
   always_ff @(posedge clk) begin
@@ -724,15 +671,15 @@ module abt_miss
           entry_close_kind_q[e] <= CLOSE_META;
         end
 
-        if (r0_fill && (r0_entry == ENTRY_W'(e))) begin
+        if (r_fill && (r_entry == ENTRY_W'(e))) begin
           entry_beat_q[e] <= 1'b1;
-          entry_error_q[e] <= entry_error_q[e] || r0_error;
-          entry_drop_q[e] <= r0_drop;
-          if (r0_last) begin
-            if (r0_drop) begin
+          entry_error_q[e] <= entry_error_q[e] || r_error;
+          entry_drop_q[e] <= r_drop;
+          if (r_last) begin
+            if (r_drop) begin
               entry_state_q[e] <= ENTRY_CLOSE;
               entry_close_kind_q[e] <= CLOSE_META;
-            end else if (r0_line_error) begin
+            end else if (r_line_error) begin
               entry_state_q[e] <= ENTRY_CLOSE;
               entry_close_kind_q[e] <= CLOSE_BUS;
             end else begin
@@ -748,142 +695,48 @@ module abt_miss
     end
   end
 
-  // Refetch entry: wait until no fill owns the slot, mark it PENDING, then issue
-  // with the recorded address or translate first when there is none
-  assign line.refetch_ready = (refetch_state_q == REFETCH_FREE);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      refetch_state_q <= REFETCH_FREE;
-      refetch_close_kind_q <= CLOSE_XLATE;
-      refetch_beat_q <= 1'b0;
-      refetch_error_q <= 1'b0;
-      refetch_drop_q <= 1'b0;
-    end else begin
-      if (refetch_lost) begin
-        refetch_drop_q <= 1'b1;
-        refetch_close_kind_q <= CLOSE_META;
-      end
-
-      unique case (refetch_state_q)
-        REFETCH_FREE: begin
-          refetch_drop_q <= 1'b0;
-          if (line.refetch_valid) begin
-            refetch_state_q <= REFETCH_OWNER;
-          end
-        end
-        REFETCH_OWNER: begin
-          if (refetch_lost) begin
-            refetch_state_q <= REFETCH_CLOSE;
-          end else if (update_from_refetch) begin
-            refetch_state_q <= REFETCH_LOOKUP;
-          end
-        end
-        REFETCH_LOOKUP: begin
-          refetch_state_q <= pa_good ? REFETCH_AR : REFETCH_XLATE;
-        end
-        REFETCH_XLATE: begin
-          if (refetch_lost || refetch_drop_q) begin
-            refetch_state_q <= REFETCH_CLOSE;
-          end else if (x0_refetch) begin
-            refetch_state_q <= REFETCH_XLATE_WAIT;
-          end
-        end
-        REFETCH_XLATE_WAIT: begin
-          if (rsp_refetch) begin
-            if (refetch_lost || refetch_drop_q) begin
-              refetch_state_q <= REFETCH_CLOSE;
-            end else if (xlate.rsp_fault) begin
-              refetch_state_q <= REFETCH_CLOSE;
-              refetch_close_kind_q <= CLOSE_XLATE;
-            end else begin
-              refetch_state_q <= REFETCH_AR;
-            end
-          end
-        end
-        REFETCH_AR: begin
-          if (refetch_lost || refetch_drop_q) begin
-            refetch_state_q <= REFETCH_CLOSE;
-          end else if (refetch_pa_bad) begin
-            refetch_state_q <= REFETCH_XLATE;
-          end else if (refetch_ar_go) begin
-            refetch_beat_q <= 1'b0;
-            refetch_error_q <= 1'b0;
-            refetch_state_q <= REFETCH_DATA;
-          end
-        end
-        REFETCH_DATA: begin
-          if (r0_refetch) begin
-            refetch_beat_q <= 1'b1;
-            refetch_error_q <= refetch_error_q || r0_error;
-            if (r0_last) begin
-              if (r0_drop) begin
-                refetch_state_q <= REFETCH_CLOSE;
-              end else begin
-                refetch_close_kind_q <= CLOSE_BUS;
-                refetch_state_q <= r0_line_error ? REFETCH_CLOSE : REFETCH_FREE;
-              end
-            end
-          end
-        end
-        REFETCH_CLOSE: begin
-          if (close_done && close_is_refetch) begin
-            refetch_state_q <= REFETCH_FREE;
-          end
-        end
-        default: refetch_state_q <= REFETCH_FREE;
-      endcase
-    end
-  end
-
-  // Refetch fields with SECDED. An unreadable address is translated again from the line VA;
-  // an unreadable slot and VA drop the refetch, which then closes with a DATA record
-  abt_secded_enc u_refetch_word_enc (
-      .data(ECC_DATA_W'({line.refetch_slot, line.refetch_line_va})),
-      .code(refetch_word_code)
+  // Refetch entry
+  abt_miss_refetch u_refetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request_valid(line.refetch_valid),
+      .request_ready(line.refetch_ready),
+      .request_slot(line.refetch_slot),
+      .request_va(line.refetch_line_va),
+      .request_va_bad(line.refetch_va_bad),
+      .slot(refetch_slot),
+      .slot_owned(refetch_owned),
+      .pa_good(pa_good),
+      .pa_lookup(pa_lookup),
+      .update_want(refetch_update_want),
+      .update_taken(update_from_refetch),
+      .xlate_want(refetch_xlate_want),
+      .xlate_go(x0_refetch),
+      .line_va(refetch_va),
+      .rsp_valid(refetch_rsp),
+      .rsp_fault(xlate.rsp_fault),
+      .rsp_ppn(xlate.rsp_ppn),
+      .ar_want(refetch_ar_want),
+      .ar_go(refetch_ar_go),
+      .ar_line_pa(refetch_pa),
+      .beat_wait(refetch_beat_wait),
+      .beat_valid(r_refetch),
+      .beat_error(r_error),
+      .beat_second(refetch_beat_second),
+      .beat_drop(refetch_beat_drop),
+      .beat_error_held(refetch_error_held),
+      .close_request(refetch_close),
+      .close_bus(refetch_close_bus),
+      .close_xlate(refetch_close_xlate),
+      .close_slot_good(refetch_slot_good),
+      .close_va_good(refetch_va_good),
+      .close_done(close_done && close_is_refetch),
+      .lost(refetch_lost)
   );
-
-  abt_secded_dec u_refetch_word_dec (
-      .code(word_code(refetch_word_q)),
-      .data(refetch_word_data),
-      .single_error(refetch_word_corrected),
-      .double_error(refetch_word_bad)
-  );
-
-  assign refetch_fields = refetch_word_data[ENTRY_WORD_W-1:0];
-  assign refetch_slot = refetch_fields.slot;
-  assign refetch_va = refetch_fields.line_va;
-  assign refetch_lost = (refetch_state_q != REFETCH_FREE) && refetch_word_bad && !refetch_drop_q;
-
-  assign refetch_pa_load = ((refetch_state_q == REFETCH_LOOKUP) && pa_good) || rsp_refetch;
-  assign refetch_pa_next = rsp_refetch ? {xlate.rsp_ppn, refetch_va[PAGE_LINE_W-1:0]} : pa_lookup;
-
-  abt_secded_enc u_refetch_pa_enc (
-      .data(ECC_DATA_W'(refetch_pa_next)),
-      .code(refetch_pa_code)
-  );
-
-  abt_secded_dec u_refetch_pa_dec (
-      .code(pa_code(refetch_pa_q)),
-      .data(refetch_pa_data),
-      .single_error(refetch_pa_corrected),
-      .double_error(refetch_pa_bad)
-  );
-
-  assign refetch_pa = refetch_pa_data[LINE_PA_W-1:0];
-
-  always_ff @(posedge clk) begin
-    if (line.refetch_valid && line.refetch_ready) begin
-      refetch_word_q <= {refetch_word_code[ECC_WORD_W-1:ECC_DATA_W], refetch_word_code[ENTRY_WORD_W-1:0]};
-    end
-    if (refetch_pa_load) begin
-      refetch_pa_q <= {refetch_pa_code[ECC_WORD_W-1:ECC_DATA_W], refetch_pa_code[LINE_PA_W-1:0]};
-    end
-  end
 
   // Entry close: read the entry word, then set the line ERROR and send the fault record
   assign close_is_refetch = close_entry[ENTRY_W];
-  assign close_kind = close_is_refetch ? refetch_close_kind_q : entry_close_kind_q[close_entry[ENTRY_W-1:0]];
+  assign close_kind = entry_close_kind_q[close_entry[ENTRY_W-1:0]];
 
   abt_secded_dec u_close_ref_dec (
       .code(ref_code(entry_ref_q[close_entry[ENTRY_W-1:0]])),
@@ -903,17 +756,18 @@ module abt_miss
       .word_read(close_word_read),
       .word_entry(close_word_entry),
       .entry(close_entry),
-      .kind_bus(close_kind == CLOSE_BUS),
-      .kind_xlate(close_kind == CLOSE_XLATE),
-      .slot_good(close_is_refetch ? !refetch_word_bad : !close_ref_bad),
+      .kind_bus(close_is_refetch ? refetch_close_bus : close_kind == CLOSE_BUS),
+      .kind_xlate(close_is_refetch ? refetch_close_xlate : close_kind == CLOSE_XLATE),
+      .slot_good(close_is_refetch ? refetch_slot_good : !close_ref_bad),
       .slot_flops(close_is_refetch ? refetch_slot : close_ref.slot),
-      .word_good(close_is_refetch ? !refetch_word_bad : !word_bad),
+      .word_good(close_is_refetch ? refetch_va_good : !word_bad),
       .word_slot(close_is_refetch ? refetch_slot : word_fields.slot),
       .word_va(close_is_refetch ? refetch_va : word_fields.line_va),
       .update_valid(close_update_valid),
       .update_ready(!update_from_r),
       .update_slot(close_update_slot),
       .update_xlate(close_update_xlate),
+      .update_data_error(close_update_data_error),
       .fault_out(fault_out),
       .done(close_done),
       .meta_error(close_meta)
@@ -926,11 +780,11 @@ module abt_miss
       perf_event_q <= '0;
     end else begin
       err_event_q <= '0;
-      err_event_q[CNT_BUS_ERROR] <= r0_done && r0_line_error;
+      err_event_q[CNT_BUS_ERROR] <= r_done && r_line_error;
       err_event_q[CNT_REFETCH] <= update_from_refetch;
-      err_event_q[CNT_META_ERROR] <= x1_meta || a1_meta || r0_new_drop || refetch_lost || close_meta;
+      err_event_q[CNT_META_ERROR] <= x1_meta || a1_meta || r_new_drop || refetch_lost || close_meta;
       perf_event_q <= '0;
-      perf_event_q[PERF_RBEATS] <= r0_valid_q;
+      perf_event_q[PERF_RBEATS] <= r_valid;
     end
   end
 
@@ -941,15 +795,10 @@ module abt_miss
   // Padding bits carry no information, corrections are silent and the queues never fill
   // because their writers hold credits
   logic unused_bits;
-  assign unused_bits = ^{word_corrected, ppn_corrected, a1_ref_corrected, r0_ref_corrected,
-                         close_ref_corrected, xq_ready, aq_ready, refetch_word_corrected,
-                         refetch_pa_corrected, refetch_word_data[ECC_DATA_W-1:ENTRY_WORD_W],
-                         refetch_pa_data[ECC_DATA_W-1:LINE_PA_W],
-                         refetch_word_code[ECC_DATA_W-1:ENTRY_WORD_W],
-                         refetch_pa_code[ECC_DATA_W-1:LINE_PA_W],
-                         word_data[ECC_DATA_W-1:ENTRY_WORD_W], ppn_data[ECC_DATA_W-1:PPN_W],
-                         a1_ref_data[ECC_DATA_W-1:REF_W], r0_ref_data[ECC_DATA_W-1:REF_W],
-                         close_ref_data[ECC_DATA_W-1:REF_W], close_ref.page_line, r0_ref.page_line,
+  assign unused_bits = ^{word_corrected, ppn_corrected, a1_ref_corrected, close_ref_corrected,
+                         xq_ready, aq_ready, word_data[ECC_DATA_W-1:ENTRY_WORD_W],
+                         ppn_data[ECC_DATA_W-1:PPN_W], a1_ref_data[ECC_DATA_W-1:REF_W],
+                         close_ref_data[ECC_DATA_W-1:REF_W], close_ref.page_line,
                          alloc_ref_code[ECC_DATA_W-1:REF_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule

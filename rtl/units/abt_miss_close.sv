@@ -1,6 +1,7 @@
 // Closes miss entries that end without a good fill. It takes one entry at a time, reads its
 // word, sets the line ERROR unless a bus error already did, and sends the fault record of a
-// bus error or an uncorrectable entry word. The refetch entry is the candidate above the fills.
+// bus error or an uncorrectable entry word. A line closed for an uncorrectable entry carries
+// the data flag. The refetch entry is the candidate above the fills.
 module abt_miss_close
   import abt_pkg::*;
 #(
@@ -25,6 +26,7 @@ module abt_miss_close
     input  logic                 update_ready,
     output logic [SLOT_W-1:0]    update_slot,
     output logic                 update_xlate,
+    output logic                 update_data_error,
     abt_stream_if.source         fault_out,
     output logic                 done,
     output logic                 meta_error
@@ -108,6 +110,7 @@ module abt_miss_close
     if (state_q == CLOSE_DECODE) begin
       update_slot <= slot_good ? slot_flops : word_slot;
       update_xlate <= kind_xlate;
+      update_data_error <= kind_meta;
       record_q <= '0;
       record_q.kind <= kind_bus ? FAULT_LINE_BUS : FAULT_DATA;
       record_q.status <= kind_bus ? STATUS_BUS_ERROR : STATUS_DATA_ERROR;

@@ -1,9 +1,10 @@
 // Tag stage of the texel cache. Each sub-pass is compared against its four tag
 // banks in a first stage and resolved in a second, where hits take a reference
-// and misses allocate a victim through the miss table, one per clock. Once every
-// line has a slot the stage writes one footprint FIFO entry, and it stalls on a
-// fully locked set or a busy miss table. The set index is the XOR fold of the
-// 41-bit line address into two bits.
+// and misses claim a victim, one per clock. The victim is written PENDING in the
+// cycle it is picked and handed to the miss table a cycle later, which the miss
+// table's free count guarantees to take. Once every line has a slot the stage
+// writes one footprint FIFO entry, and it stalls on a fully locked set or a full
+// miss table. The set index is the XOR fold of the 41-bit line address into two bits.
 module abt_tag
   import abt_pkg::*;
 (
@@ -47,11 +48,10 @@ module abt_tag
 
   // Allocation request
   logic                                 alloc_valid_q;
-  logic [TAG_BANK_W-1:0]                alloc_bank_q;
-  logic [TAG_SET_W-1:0]                 alloc_set_q;
-  logic [TAG_WAY_W-1:0]                 alloc_way_q;
+  logic [SLOT_W-1:0]                    alloc_slot_q;
   logic [LINE_VA_W-1:0]                 alloc_va_q;
   logic                                 alloc_accept;
+  logic                                 alloc_room;
   logic                                 alloc_launch;
   logic [TAG_BANK_W-1:0]                alloc_launch_bank;
 
@@ -117,28 +117,27 @@ module abt_tag
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
       bank_need[bank] = lookup_valid_q && lookup_sub_q.line_valid[bank]
                         && !lookup_sub_q.mark.null_pass && !resolved_q[bank];
-      bank_lookup[bank] = bank_need[bank]
-                          && !(alloc_valid_q && alloc_bank_q == TAG_BANK_W'(bank));
+      bank_lookup[bank] = bank_need[bank];
       bank_take[bank] = bank_lookup[bank] && bank_hit[bank];
       bank_miss[bank] = bank_lookup[bank] && !bank_hit[bank] && bank_victim_found[bank];
-      bank_alloc_write[bank] = alloc_accept && alloc_bank_q == TAG_BANK_W'(bank);
+      bank_alloc_write[bank] = alloc_launch && alloc_launch_bank == TAG_BANK_W'(bank);
     end
   end
 
+  // A victim is claimed only when the miss table will surely take it next cycle:
+  // one free entry when nothing is being handed over, two when something is
   assign alloc_accept = alloc_valid_q && line.alloc_ready;
+  assign alloc_room = alloc_valid_q ? (alloc_accept && line.alloc_spare) : line.alloc_ready;
 
-  // Next allocation goes out as soon as the request register frees up
+  // Lowest missing bank first, one per clock
   always_comb begin
     alloc_launch = 1'b0;
     alloc_launch_bank = '0;
     for (int bank = TAG_BANKS - 1; bank >= 0; bank--) begin
       if (bank_miss[bank]) begin
-        alloc_launch = 1'b1;
+        alloc_launch = alloc_room;
         alloc_launch_bank = TAG_BANK_W'(bank);
       end
-    end
-    if (alloc_valid_q && !alloc_accept) begin
-      alloc_launch = 1'b0;
     end
   end
 
@@ -154,15 +153,14 @@ module abt_tag
 
   always_ff @(posedge clk) begin
     if (alloc_launch) begin
-      alloc_bank_q <= alloc_launch_bank;
-      alloc_set_q <= lookup_set_q[alloc_launch_bank];
-      alloc_way_q <= bank_victim_way[alloc_launch_bank];
+      alloc_slot_q <= {alloc_launch_bank, lookup_set_q[alloc_launch_bank],
+                       bank_victim_way[alloc_launch_bank]};
       alloc_va_q <= lookup_sub_q.line_va[alloc_launch_bank];
     end
   end
 
   assign line.alloc_valid = alloc_valid_q;
-  assign line.alloc_slot = {alloc_bank_q, alloc_set_q, alloc_way_q};
+  assign line.alloc_slot = alloc_slot_q;
   assign line.alloc_line_va = alloc_va_q;
 
   assign lookup_done = &(~bank_need | bank_take | bank_alloc_write);
@@ -196,7 +194,7 @@ module abt_tag
       if (bank_take[bank]) begin
         way_q[bank] <= bank_hit_way[bank];
       end else if (bank_alloc_write[bank]) begin
-        way_q[bank] <= alloc_way_q;
+        way_q[bank] <= bank_victim_way[bank];
       end
     end
   end
@@ -215,7 +213,7 @@ module abt_tag
       if (bank_take[bank]) begin
         way = bank_hit_way[bank];
       end else if (bank_alloc_write[bank]) begin
-        way = alloc_way_q;
+        way = bank_victim_way[bank];
       end
       entry_next.side.line_slot[bank] = entry_next.side.line_valid[bank]
                                         ? {TAG_BANK_W'(bank), lookup_set_q[bank], way}
@@ -278,13 +276,14 @@ module abt_tag
         .take_valid(bank_take[bank]),
         .take_way(bank_hit_way[bank]),
         .alloc_write(bank_alloc_write[bank]),
-        .alloc_set(alloc_set_q),
-        .alloc_way(alloc_way_q),
-        .alloc_va(alloc_va_q),
+        .alloc_set(lookup_set_q[bank]),
+        .alloc_way(bank_victim_way[bank]),
+        .alloc_va(lookup_sub_q.line_va[bank]),
         .update_valid(bank_update[bank]),
         .update_index(update_index),
         .update_state(line.update_state),
         .update_xlate(line.update_xlate),
+        .update_data_error(line.update_data_error),
         .release_valid(release_valid),
         .release_index(release_index),
         .head_index(head_index),
@@ -292,6 +291,8 @@ module abt_tag
         .head_bad(line.head_state_bad[bank]),
         .head_xlate(line.head_xlate[bank]),
         .head_line_va(line.head_line_va[bank]),
+        .head_data_error(line.head_data_error[bank]),
+        .head_tag_bad(line.head_tag_bad[bank]),
         .meta_error(bank_meta_error[bank])
     );
   end

@@ -33,7 +33,7 @@ module abt_tag_bank
     input  logic                    take_valid,
     input  logic [TAG_WAY_W-1:0]    take_way,
 
-    // Allocation accepted by the miss table
+    // Victim claimed by the lookup
     input  logic                    alloc_write,
     input  logic [TAG_SET_W-1:0]    alloc_set,
     input  logic [TAG_WAY_W-1:0]    alloc_way,
@@ -44,6 +44,7 @@ module abt_tag_bank
     input  logic [SLOT_W-TAG_BANK_W-1:0] update_index,
     input  line_state_e             update_state,
     input  logic                    update_xlate,
+    input  logic                    update_data_error,
 
     // Reference release from the data store
     input  logic                    release_valid,
@@ -55,6 +56,8 @@ module abt_tag_bank
     output logic                    head_bad,
     output logic                    head_xlate,
     output logic [LINE_VA_W-1:0]    head_line_va,
+    output logic                    head_data_error,
+    output logic                    head_tag_bad,
 
     output logic                    meta_error
 );
@@ -69,6 +72,7 @@ module abt_tag_bank
   logic [LINES-1:0]        valid_q;
   line_state_e             state_q[LINES];
   logic [LINES-1:0]        xlate_q;
+  logic [LINES-1:0]        data_error_q;
   logic [LINES-1:0]        state_parity_q;
   logic [LINES-1:0]        kill_q;
   logic [LINES-1:0]        pinned_q;
@@ -78,8 +82,8 @@ module abt_tag_bank
   logic [LINES-1:0] state_bad;
 
   function automatic logic state_parity(input logic valid, input line_state_e state,
-                                        input logic xlate);
-    return ^{valid, state, xlate};
+                                        input logic xlate, input logic data_error);
+    return ^{valid, state, xlate, data_error};
   endfunction
 
   function automatic logic [INDEX_W-1:0] line_index(input logic [TAG_SET_W-1:0] set,
@@ -95,8 +99,8 @@ module abt_tag_bank
 
   always_comb begin
     for (int index = 0; index < LINES; index++) begin
-      state_bad[index] = state_parity(valid_q[index], state_q[index], xlate_q[index])
-                         != state_parity_q[index];
+      state_bad[index] = state_parity(valid_q[index], state_q[index], xlate_q[index],
+                                      data_error_q[index]) != state_parity_q[index];
     end
   end
 
@@ -201,11 +205,13 @@ module abt_tag_bank
   logic [INDEX_W-1:0]      count_up_index;
   logic                    count_up_lost;
   logic                    count_down_lost;
+  logic [REFCOUNT_W-1:0]   take_value;
   logic [REFCOUNT_W-1:0]   count_up_value;
   logic [REFCOUNT_W-1:0]   count_down_value;
   /* verilator lint_off UNUSEDSIGNAL */
   // the data half of the code repeats the value
-  logic [ECC_WORD_W-1:0]   count_up_word;
+  logic [ECC_WORD_W-1:0]   take_word;
+  logic [ECC_WORD_W-1:0]   alloc_word;
   logic [ECC_WORD_W-1:0]   count_down_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CHECK_W-1:0]      count_up_check;
@@ -221,7 +227,7 @@ module abt_tag_bank
   /* verilator lint_off PINCONNECTEMPTY */
   // a corrected count is written back by the change itself
   abt_secded_dec u_take_dec (
-      .code(count_word(count_code_q[count_up_index])),
+      .code(count_word(count_code_q[take_index])),
       .data(take_count_word),
       .single_error(),
       .double_error(count_up_lost)
@@ -235,12 +241,19 @@ module abt_tag_bank
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign count_up_value = take_count_word[REFCOUNT_W-1:0] + 1'b1;
+  assign take_value = take_count_word[REFCOUNT_W-1:0] + 1'b1;
   assign count_down_value = release_count_word[REFCOUNT_W-1:0] - 1'b1;
 
   abt_secded_enc u_take_enc (
-      .data(WORD_W'(count_up_value)),
-      .code(count_up_word)
+      .data(WORD_W'(take_value)),
+      .code(take_word)
+  );
+
+  // A victim always has a zero count, so an allocation writes a fixed count of one and
+  // keeps the victim pick out of the count arithmetic
+  abt_secded_enc u_alloc_enc (
+      .data(WORD_W'(1)),
+      .code(alloc_word)
   );
 
   abt_secded_enc u_release_enc (
@@ -248,7 +261,9 @@ module abt_tag_bank
       .code(count_down_word)
   );
 
-  assign count_up_check = count_up_word[ECC_WORD_W-1-:CHECK_W];
+  assign count_up_value = take_valid ? take_value : REFCOUNT_W'(1);
+  assign count_up_check = take_valid ? take_word[ECC_WORD_W-1-:CHECK_W]
+                                     : alloc_word[ECC_WORD_W-1-:CHECK_W];
   assign count_down_check = count_down_word[ECC_WORD_W-1-:CHECK_W];
 
   // Lines found with an uncorrectable count
@@ -261,8 +276,8 @@ module abt_tag_bank
         count_lost[line_index(lookup_set, TAG_WAY_W'(way))] = set_count_lost[way];
       end
     end
-    if (count_up && count_up_lost) begin
-      count_lost[count_up_index] = 1'b1;
+    if (take_valid && count_up_lost) begin
+      count_lost[take_index] = 1'b1;
     end
     if (release_valid && count_down_lost) begin
       count_lost[release_index] = 1'b1;
@@ -274,6 +289,7 @@ module abt_tag_bank
     if (!rst_n) begin
       valid_q <= '0;
       xlate_q <= '0;
+      data_error_q <= '0;
       state_parity_q <= '0;
       kill_q <= '0;
       pinned_q <= '0;
@@ -287,6 +303,7 @@ module abt_tag_bank
     end else if (inval) begin
       valid_q <= '0;
       xlate_q <= '0;
+      data_error_q <= '0;
       state_parity_q <= '0;
       kill_q <= '0;
       pinned_q <= '0;
@@ -316,12 +333,15 @@ module abt_tag_bank
           valid_q[index] <= 1'b1;
           state_q[index] <= LINE_PENDING;
           xlate_q[index] <= 1'b0;
-          state_parity_q[index] <= state_parity(1'b1, LINE_PENDING, 1'b0);
+          data_error_q[index] <= 1'b0;
+          state_parity_q[index] <= state_parity(1'b1, LINE_PENDING, 1'b0, 1'b0);
           kill_q[index] <= 1'b0;
         end else if (update_valid && update_index == INDEX_W'(index)) begin
           state_q[index] <= update_state;
           xlate_q[index] <= update_xlate;
-          state_parity_q[index] <= state_parity(valid_q[index], update_state, update_xlate);
+          data_error_q[index] <= update_data_error;
+          state_parity_q[index] <= state_parity(valid_q[index], update_state, update_xlate,
+                                                update_data_error);
           if (way_kill) begin
             kill_q[index] <= 1'b1;
           end
@@ -331,7 +351,8 @@ module abt_tag_bank
           valid_q[index] <= 1'b0;
           state_q[index] <= LINE_INVALID;
           xlate_q[index] <= 1'b0;
-          state_parity_q[index] <= state_parity(1'b0, LINE_INVALID, 1'b0);
+          data_error_q[index] <= 1'b0;
+          state_parity_q[index] <= state_parity(1'b0, LINE_INVALID, 1'b0, 1'b0);
           kill_q[index] <= 1'b0;
         end else if (way_kill) begin
           kill_q[index] <= 1'b1;
@@ -357,6 +378,8 @@ module abt_tag_bank
   assign head_bad = state_bad[head_index];
   assign head_xlate = xlate_q[head_index];
   assign head_line_va = tag_q[head_index];
+  assign head_data_error = data_error_q[head_index];
+  assign head_tag_bad = valid_q[head_index] && ^{tag_q[head_index], tag_parity_q[head_index]};
 
   assign meta_error = |(count_lost & ~pinned_q);
 

@@ -25,16 +25,19 @@ module abt_cache_tb
     // Miss side
     output logic                          alloc_valid,
     input  logic                          alloc_ready,
+    input  logic                          alloc_spare,
     output logic [SLOT_W-1:0]             alloc_slot,
     output logic [LINE_VA_W-1:0]          alloc_line_va,
     input  logic                          update_valid,
     input  logic [SLOT_W-1:0]             update_slot,
     input  logic [1:0]                    update_state,
     input  logic                          update_xlate,
+    input  logic                          update_data_error,
     output logic                          refetch_valid,
     input  logic                          refetch_ready,
     output logic [SLOT_W-1:0]             refetch_slot,
     output logic [LINE_VA_W-1:0]          refetch_line_va,
+    output logic                          refetch_va_bad,
     input  logic                          fill_valid,
     input  logic [SLOT_W-1:0]             fill_slot,
     input  logic                          fill_half,
@@ -98,6 +101,7 @@ module abt_cache_tb
   assign refetch_valid = line.refetch_valid;
   assign refetch_slot = line.refetch_slot;
   assign refetch_line_va = line.refetch_line_va;
+  assign refetch_va_bad = line.refetch_va_bad;
   assign alloc_accept = line.alloc_valid && line.alloc_ready;
   assign refetch_accept = line.refetch_valid && line.refetch_ready;
 
@@ -114,20 +118,25 @@ module abt_cache_tb
   assign miss_line.refetch_valid = use_miss && line.refetch_valid;
   assign miss_line.refetch_slot = line.refetch_slot;
   assign miss_line.refetch_line_va = line.refetch_line_va;
+  assign miss_line.refetch_va_bad = line.refetch_va_bad;
   assign miss_line.head_slot = '0;
   assign miss_line.head_state = '{default: LINE_INVALID};
   assign miss_line.head_state_bad = '0;
   assign miss_line.head_xlate = '0;
   assign miss_line.head_line_va = '0;
+  assign miss_line.head_data_error = '0;
+  assign miss_line.head_tag_bad = '0;
   assign miss_line.release_valid = 1'b0;
   assign miss_line.release_line = '0;
   assign miss_line.release_slot = '0;
 
   assign line.alloc_ready = use_miss ? miss_line.alloc_ready : alloc_ready;
+  assign line.alloc_spare = use_miss ? miss_line.alloc_spare : alloc_spare;
   assign line.update_valid = use_miss ? miss_line.update_valid : update_valid;
   assign line.update_slot = use_miss ? miss_line.update_slot : update_slot;
   assign line.update_state = use_miss ? miss_line.update_state : line_state_e'(update_state);
   assign line.update_xlate = use_miss ? miss_line.update_xlate : update_xlate;
+  assign line.update_data_error = use_miss ? miss_line.update_data_error : update_data_error;
   assign line.refetch_ready = use_miss ? miss_line.refetch_ready : refetch_ready;
   assign line.fill_valid = use_miss ? miss_line.fill_valid : fill_valid;
   assign line.fill_slot = use_miss ? miss_line.fill_slot : fill_slot;

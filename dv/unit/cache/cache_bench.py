@@ -53,18 +53,26 @@ class MissModel:
         self.reverse = False
         self.bus_vas = set()
         self.xlate_vas = set()
+        self.data_vas = set()
         self.corrupt_refetches = 0
         self.corrupt_bank = 0
         self.jobs = []
         self.sequence = 0
         self.allocs = []
         self.refetches = []
+        self.refetch_va_bad = []
         self.slot_va = {}
         self.refetch_busy = False
 
     def alloc_ready(self):
         fills = sum(1 for job in self.jobs if not job["refetch"])
-        return fills < self.capacity and self.rng.random() < self.alloc_rate
+        return fills < self.capacity
+
+    def alloc_spare(self):
+        # Like the miss table, promise a second entry only when it exists; the rate
+        # holds back some back-to-back allocations
+        fills = sum(1 for job in self.jobs if not job["refetch"])
+        return fills + 1 < self.capacity and self.rng.random() < self.alloc_rate
 
     def on_alloc(self, cycle, slot, line_va):
         self.allocs.append((cycle, slot, line_va))
@@ -74,8 +82,12 @@ class MissModel:
                           "due": cycle + self.rng.randint(*self.latency),
                           "sequence": self.sequence})
 
-    def on_refetch(self, cycle, slot, line_va):
+    def on_refetch(self, cycle, slot, line_va, va_bad=0):
         self.refetches.append((cycle, slot, line_va))
+        self.refetch_va_bad.append(va_bad)
+        if va_bad:
+            # The miss table reads the address recorded for the slot, not the VA it was given
+            line_va = self.slot_va[slot]
         self.refetch_busy = True
         self.sequence += 1
         self.jobs.append({"slot": slot, "va": line_va, "refetch": True, "step": "pending",
@@ -97,6 +109,8 @@ class MissModel:
             kind = "xlate"
         elif job["va"] in self.bus_vas:
             kind = "bus"
+        elif job["va"] in self.data_vas and not job["refetch"]:
+            kind = "data"
         if job["step"] == "pending":
             drive["update"] = (ct.LINE_PENDING, 0)
             job["step"] = "beat0"
@@ -106,6 +120,9 @@ class MissModel:
             self.finish(job)
         elif kind == "bus":
             drive["update"] = (ct.LINE_ERROR, 0)
+            self.finish(job)
+        elif kind == "data":
+            drive["update"] = (ct.LINE_ERROR, 0, 1)
             self.finish(job)
         elif job["step"] == "beat0":
             drive["fill"] = (0, job["va"])
@@ -169,6 +186,7 @@ class CacheBench:
         self.faults = []
         self.cycle = 0
         self.pass_rate = 1.0
+        self.corner_rate = 0.1
         self.pass_ready = False
         self.miss_faults = 0
         self.primed = False
@@ -223,6 +241,9 @@ class CacheBench:
             ref["valid"] = 1
             if not owners or self.rng.random() < 0.1:
                 ref["border"] = 1
+            elif self.rng.random() < self.corner_rate:
+                # A cube corner texel carries no line and a zero bank, as addressing sends it
+                ref["corner"] = 1
             else:
                 data_bank = self.rng.choice(sorted(owners))
                 ref["bank"] = data_bank
@@ -302,7 +323,7 @@ class CacheBench:
                 ref = sub["texel"][texel]
                 if ref["valid"]:
                     out["texel"][texel] = ref
-                    if not ref["border"]:
+                    if not ref["border"] and not ref["corner"]:
                         check_raw[texel] = bank_row(sub["line_va"][ref["line"]], ref["bank"])
             for bank in range(4):
                 if not (sub["line_valid"] >> bank) & 1:
@@ -310,6 +331,7 @@ class CacheBench:
                 line_va = sub["line_va"][bank]
                 rank = min([texel for texel in range(16)
                             if sub["texel"][texel]["valid"] and not sub["texel"][texel]["border"]
+                            and not sub["texel"][texel]["corner"]
                             and sub["texel"][texel]["line"] == bank] + [16])
                 if line_va in self.miss.xlate_vas:
                     status = merge_status(status, ct.STATUS_XLATE_FAULT)
@@ -319,6 +341,8 @@ class CacheBench:
                         out["fault_va"] = line_va << 7
                 elif line_va in self.miss.bus_vas:
                     status = merge_status(status, ct.STATUS_BUS_ERROR)
+                elif line_va in self.miss.data_vas:
+                    status = merge_status(status, ct.STATUS_DATA_ERROR)
         out["info"]["status"] = status
         return out, check_raw
 
@@ -404,10 +428,12 @@ class CacheBench:
         dut.pass_ready.value = 0
         dut.fault_ready.value = 0
         dut.alloc_ready.value = 0
+        dut.alloc_spare.value = 0
         dut.update_valid.value = 0
         dut.update_slot.value = 0
         dut.update_state.value = 0
         dut.update_xlate.value = 0
+        dut.update_data_error.value = 0
         dut.refetch_ready.value = 0
         dut.fill_valid.value = 0
         dut.fill_slot.value = 0
@@ -469,6 +495,7 @@ class CacheBench:
         dut.fault_ready.value = 1
         self.alloc_ready = self.miss.alloc_ready()
         dut.alloc_ready.value = int(self.alloc_ready)
+        dut.alloc_spare.value = int(self.miss.alloc_spare())
         self.refetch_ready = not self.miss.refetch_busy
         dut.refetch_ready.value = int(self.refetch_ready)
 
@@ -493,11 +520,12 @@ class CacheBench:
                 dut.fill_half.value = half
                 dut.fill_data.value = int.from_bytes(data, "little")
             if "update" in drive:
-                state, xlate = drive["update"]
+                state, xlate, data_error = (drive["update"] + (0,))[:3]
                 dut.update_valid.value = 1
                 dut.update_slot.value = slot
                 dut.update_state.value = state
                 dut.update_xlate.value = xlate
+                dut.update_data_error.value = data_error
             if drive.get("corrupt"):
                 # Land after the fill write, before the head can read the row
                 self.pending_flips.append((cycle + 1, slot, self.miss.corrupt_bank, [3, 40]))
@@ -597,10 +625,12 @@ class CacheBench:
                 self.miss.on_alloc(cycle, slot, line_va)
         if int(dut.refetch_accept.value):
             slot, line_va = int(dut.refetch_slot.value), int(dut.refetch_line_va.value)
+            va_bad = int(dut.refetch_va_bad.value)
             if self.real_miss:
                 self.miss.refetches.append((cycle, slot, line_va))
+                self.miss.refetch_va_bad.append(va_bad)
             else:
-                self.miss.on_refetch(cycle, slot, line_va)
+                self.miss.on_refetch(cycle, slot, line_va, va_bad)
         if self.real_miss:
             self.sample_memory()
 

@@ -6,6 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
+import cache_bench
 import cache_types as ct
 from cache_bench import CacheBench
 
@@ -524,3 +525,193 @@ async def miss_table_random_errors(dut):
     finish(bench)
     assert bench.errors[ct.CNT_DATA_DBE] > 3 and bench.errors[ct.CNT_DATA_SBE] > 3
     assert not bench.faults
+
+
+async def accept_all(bench, limit=5000):
+    """Cycles until every queued sub-pass was taken by the tag stage."""
+    spent = 0
+    while bench.subs:
+        await bench.run(cycles=1)
+        spent += 1
+        assert spent < limit, "tag stage stopped taking sub-passes"
+    return spent
+
+
+@cocotb.test()
+async def miss_throughput(dut):
+    bench = await start(dut, 51)
+    rng = random.Random(52)
+    # Few enough lines that no set locks while the fills come back
+    count = 48
+    for _ in range(count):
+        bench.add_quad([[{rng.randrange(4): rng.getrandbits(41)}]])
+    spent = await accept_all(bench)
+    dut._log.info("%d one-miss sub-passes taken in %d cycles", count, spent)
+    assert spent <= count + 4, spent
+    await bench.run()
+    for _ in range(count // 2):
+        lines = {bank: rng.getrandbits(41) for bank in rng.sample(range(4), 2)}
+        bench.add_quad([[lines]])
+    spent = await accept_all(bench)
+    dut._log.info("%d two-miss sub-passes taken in %d cycles", count // 2, spent)
+    assert spent <= count + 4, spent
+    await bench.run()
+    finish(bench)
+
+
+@cocotb.test()
+async def tight_miss_table(dut):
+    bench = await start(dut, 53)
+    rng = random.Random(54)
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(120)]
+    bench.miss.capacity = 2
+    bench.miss.alloc_rate = 0.5
+    bench.miss.latency = (2, 30)
+    random_quads(bench, rng, pool, 200)
+    await bench.run()
+    finish(bench)
+    assert len(bench.miss.allocs) > 100
+
+
+@cocotb.test()
+async def corner_texel_shares_bank(dut):
+    bench = await start(dut, 55)
+    line_va = 0x2468ACE
+    bench.corner_rate = 0.0
+    _, passes = bench.add_quad([[{2: line_va}]])
+    sub = passes[0][0]
+    corner = ct.blank(ct.TEXEL_REF)
+    corner.update(valid=1, corner=1)
+    texel = ct.blank(ct.TEXEL_REF)
+    texel.update(valid=1, line=2, bank=0, word=1, half=1)
+    sub["texel"][0] = corner
+    sub["texel"][1] = texel
+    await bench.run()
+    finish(bench)
+    assert bench.passes[-1]["raw"][1] == cache_bench.bank_row(line_va, 0)
+
+
+@cocotb.test()
+async def data_flag_errors(dut):
+    bench = await start(dut, 56)
+    lost, bus, xlate, good = 0x5000, 0x6001, 0x7002, 0x8003
+    bench.miss.data_vas = {lost}
+    bench.miss.bus_vas = {bus}
+    bench.miss.xlate_vas = {xlate}
+    bench.add_quad([[{0: lost, 2: good}]])
+    bench.add_quad([[{0: lost}, {1: bus}]])
+    bench.add_quad([[{0: lost}, {3: xlate}]])
+    await bench.run()
+    finish(bench)
+    statuses = [item["info"]["status"] for item in bench.passes]
+    assert statuses == [ct.STATUS_DATA_ERROR, ct.STATUS_BUS_ERROR, ct.STATUS_XLATE_FAULT], statuses
+    assert not bench.miss.refetches and not bench.faults
+
+
+def block_head(bench, line_va=0x0100):
+    """Quads that hold the data store's read, check and output stages while it cannot send."""
+    bench.pass_rate = 0.0
+    for _ in range(3):
+        bench.add_quad([[{0: line_va}]])
+
+
+@cocotb.test()
+async def tag_parity_at_head(dut):
+    bench = await start(dut, 57)
+    line_va = 0x0C0FFEE
+    bench.add_quad([[{1: line_va}]])
+    await bench.run()
+    slot = bench.slot_of(line_va)
+
+    # A READY line needs no VA, so its queued quads read it as usual
+    block_head(bench)
+    for _ in range(4):
+        bench.add_quad([[{1: line_va}]])
+    await bench.run(cycles=30)
+    bench.flip_tag(slot, 11)
+    bench.pass_rate = 1.0
+    await bench.run()
+    finish(bench)
+    assert not bench.miss.refetches and bench.errors[ct.CNT_TAG_PARITY] == 0
+
+    # A double-bit error on it refetches without trusting the VA
+    line_va = 0x0C0FFEF
+    bench.add_quad([[{2: line_va}]])
+    await bench.run()
+    slot = bench.slot_of(line_va)
+    block_head(bench)
+    _, passes = bench.add_quad([[{2: line_va}]])
+    await bench.run(cycles=30)
+    bench.flip_tag(slot, 3)
+    bench.flip_data(slot, read_bank(passes[0]), [5, 70])
+    bench.pass_rate = 1.0
+    await bench.run()
+    finish(bench)
+    assert bench.miss.refetch_va_bad == [1]
+    assert bench.errors[ct.CNT_TAG_PARITY] == 1
+
+    # When every refetch fails the record carries no address. The bad tag made the line miss
+    # from now on, so a fresh one is used
+    line_va = 0x0C0FFF0
+    bench.add_quad([[{2: line_va}]])
+    await bench.run()
+    slot = bench.slot_of(line_va)
+    block_head(bench)
+    _, passes = bench.add_quad([[{2: line_va}]])
+    bench.expect_error_quad(passes)
+    await bench.run(cycles=30)
+    bench.flip_tag(slot, 30)
+    bank = read_bank(passes[0])
+    bench.miss.corrupt_bank = bank
+    bench.miss.corrupt_refetches = 2
+    bench.flip_data(slot, bank, [3, 40])
+    bench.pass_rate = 1.0
+    await bench.run()
+    finish(bench)
+    assert bench.miss.refetch_va_bad == [1, 1, 1]
+    assert bench.errors[ct.CNT_TAG_PARITY] == 4
+    assert len(bench.faults) == 1 and bench.faults[0]["kind"] == ct.FAULT_DATA
+    assert bench.faults[0]["address"] == 0
+
+
+@cocotb.test()
+async def miss_table_entry_lost(dut):
+    bench = await start(dut, 58, real_miss=True)
+    line_va = 0x0BADBEE
+    bench.memory.hold = True
+    bench.add_quad([[{0: line_va, 1: line_va + 1}]])
+    while not bench.memory.bursts or len(bench.memory.bursts) < 2:
+        await bench.run(cycles=1)
+    entry = next(burst["id"] for burst in bench.memory.bursts if burst["va"] == line_va)
+    handle = dut.u_miss.entry_ref_q[entry]
+    handle.value = int(handle.value) ^ 0x3
+    bench.miss.data_vas = {line_va}
+    bench.memory.hold = False
+    await bench.run()
+    finish(bench)
+    assert bench.passes[-1]["info"]["status"] == ct.STATUS_DATA_ERROR
+    assert bench.miss_faults == 1 and bench.errors[ct.CNT_META_ERROR] >= 1
+
+
+@cocotb.test()
+async def miss_table_tag_bad_without_address(dut):
+    bench = await start(dut, 59, real_miss=True)
+    good, faulted = 0x0100, 0x0A0A0A0
+    bench.miss.xlate_vas = {faulted}
+    bench.pass_rate = 0.0
+    for _ in range(3):
+        bench.add_quad([[{0: good}]])
+    bench.add_quad([[{3: faulted}]])
+    await bench.run(cycles=300)
+    slot = bench.slot_of(faulted)
+    assert int(dut.u_tag.g_bank[3].u_bank.state_q[slot & 63].value) == ct.LINE_ERROR
+    bench.flip_tag(slot, 20)
+    bench.miss.xlate_vas = set()
+    bench.miss.data_vas = {faulted}
+    bench.pass_rate = 1.0
+    await bench.run()
+    finish(bench)
+    assert bench.passes[-1]["info"]["status"] == ct.STATUS_DATA_ERROR
+    assert bench.passes[-1]["xlate_fault"] == 0
+    assert bench.miss.refetch_va_bad == [1]
+    assert bench.miss_faults == 1 and bench.errors[ct.CNT_TAG_PARITY] == 1

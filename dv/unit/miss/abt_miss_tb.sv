@@ -6,16 +6,19 @@ module abt_miss_tb
     input  logic                     rst_n,
     input  logic                     alloc_valid,
     output logic                     alloc_ready,
+    output logic                     alloc_spare,
     input  logic [SLOT_W-1:0]        alloc_slot,
     input  logic [LINE_VA_W-1:0]     alloc_line_va,
     output logic                     update_valid,
     output logic [SLOT_W-1:0]        update_slot,
     output logic [1:0]               update_state,
     output logic                     update_xlate,
+    output logic                     update_data_error,
     input  logic                     refetch_valid,
     output logic                     refetch_ready,
     input  logic [SLOT_W-1:0]        refetch_slot,
     input  logic [LINE_VA_W-1:0]     refetch_line_va,
+    input  logic                     refetch_va_bad,
     output logic                     fill_valid,
     output logic [SLOT_W-1:0]        fill_slot,
     output logic                     fill_half,
@@ -69,13 +72,16 @@ module abt_miss_tb
   assign line.alloc_slot = alloc_slot;
   assign line.alloc_line_va = alloc_line_va;
   assign alloc_ready = line.alloc_ready;
+  assign alloc_spare = line.alloc_spare;
   assign update_valid = line.update_valid;
   assign update_slot = line.update_slot;
   assign update_state = line.update_state;
   assign update_xlate = line.update_xlate;
+  assign update_data_error = line.update_data_error;
   assign line.refetch_valid = refetch_valid;
   assign line.refetch_slot = refetch_slot;
   assign line.refetch_line_va = refetch_line_va;
+  assign line.refetch_va_bad = refetch_va_bad;
   assign refetch_ready = line.refetch_ready;
   assign fill_valid = line.fill_valid;
   assign fill_slot = line.fill_slot;

@@ -11,5 +11,7 @@ rtl/lib/abt_fifo.sv
 rtl/units/abt_miss_pick.sv
 rtl/units/abt_miss_slots.sv
 rtl/units/abt_miss_close.sv
+rtl/units/abt_miss_refetch.sv
+rtl/units/abt_miss_route.sv
 rtl/units/abt_miss.sv
 rtl/chk/abt_miss_chk.sv

@@ -85,7 +85,7 @@ class Bench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for name in ("alloc_valid", "alloc_slot", "alloc_line_va", "refetch_valid", "refetch_slot",
-                     "refetch_line_va", "xlate_req_ready", "xlate_rsp_valid", "xlate_rsp_id",
+                     "refetch_line_va", "refetch_va_bad", "xlate_req_ready", "xlate_rsp_valid", "xlate_rsp_id",
                      "xlate_rsp_ppn", "xlate_rsp_fault", "client_ar_valid", "client_ar_id",
                      "client_ar_addr", "client_ar_len", "m_axi_arready", "m_axi_rvalid", "m_axi_rid",
                      "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "fault_ready"):
@@ -112,7 +112,7 @@ class Bench:
 
     def busy_slots(self):
         busy = {slot for slot, entries in self.expect.items() if entries}
-        busy |= {s for s, _ in self.alloc_queue} | {s for s, _ in self.refetch_queue}
+        busy |= {s for s, _ in self.alloc_queue} | {item[0] for item in self.refetch_queue}
         if self.alloc_current:
             busy.add(self.alloc_current[0])
         if self.refetch_current:
@@ -122,15 +122,16 @@ class Bench:
     def allocate(self, slot, line_va):
         self.alloc_queue.append((slot, line_va))
 
-    def refetch(self, slot, line_va):
-        self.refetch_queue.append((slot, line_va))
+    def refetch(self, slot, line_va, va_bad=0):
+        self.refetch_queue.append((slot, line_va, va_bad))
 
     def fetch_descriptor(self, arid, addr):
         self.client_memory[addr >> 6] = self.rng.getrandbits(512)
         self.client_queue.append((arid, addr))
 
-    def _expect_fill(self, slot, line_va, refetch):
-        entry = {"va": line_va, "refetch": refetch, "pending_seen": not refetch, "ar_seen": False}
+    def _expect_fill(self, slot, line_va, refetch, va_bad=0):
+        entry = {"va": line_va, "refetch": refetch, "pending_seen": not refetch, "ar_seen": False,
+                 "va_bad": va_bad}
         if not refetch:
             self.recorded.pop(slot, None)
             self._decide(slot, entry)
@@ -140,6 +141,12 @@ class Bench:
         """Address and outcome of a fill, or of a refetch once it has started."""
         if entry["refetch"] and slot in self.recorded:
             pa_line = self.recorded[slot]
+        elif entry["va_bad"]:
+            # A VA from a bad tag is never translated: the line ends with the data flag
+            entry["pa"] = None
+            entry["final"] = (LINE_ERROR, 0, 1)
+            self.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, 0))
+            return
         else:
             pa_line = self.translate(entry["va"])
         entry["pa"] = pa_line
@@ -171,7 +178,8 @@ class Bench:
                 self.refetch_current = self.refetch_queue.pop(0)
             dut.refetch_valid.value = int(self.refetch_current is not None)
             if self.refetch_current:
-                dut.refetch_slot.value, dut.refetch_line_va.value = self.refetch_current
+                (dut.refetch_slot.value, dut.refetch_line_va.value,
+                 dut.refetch_va_bad.value) = self.refetch_current
             if self.client_current is None and self.client_queue:
                 self.client_current = self.client_queue.pop(0)
             dut.client_ar_valid.value = int(self.client_current is not None)
@@ -214,7 +222,8 @@ class Bench:
                 else:
                     self.alloc_stalls += 1
             if self.refetch_current is not None and int(dut.refetch_ready.value):
-                self._expect_fill(*self.refetch_current, refetch=True)
+                slot, line_va, va_bad = self.refetch_current
+                self._expect_fill(slot, line_va, refetch=True, va_bad=va_bad)
                 self.refetch_current = None
             if self.client_current is not None and int(dut.client_ar_ready.value):
                 self.client_open.add(self.client_current[0])
@@ -240,7 +249,7 @@ class Bench:
                 self.store.setdefault(slot, [None, None])[int(dut.fill_half.value)] = int(dut.fill_data.value)
             if int(dut.update_valid.value):
                 self._check_update(int(dut.update_slot.value), int(dut.update_state.value),
-                                   int(dut.update_xlate.value))
+                                   int(dut.update_xlate.value), int(dut.update_data_error.value))
             if int(dut.fault_valid.value) and int(dut.fault_ready.value):
                 self.records.append((int(dut.fault_kind.value), int(dut.fault_status.value),
                                      int(dut.fault_address.value)))
@@ -303,7 +312,7 @@ class Bench:
             burst["resp"] = [RESP_OKAY] * (length + 1)
         self.bursts.append(burst)
 
-    def _check_update(self, slot, state, xlate):
+    def _check_update(self, slot, state, xlate, data_error=0):
         entries = self.expect.get(slot)
         if not entries:
             self.errors.append(f"update of slot {slot} to {state} with no fill in flight")
@@ -316,16 +325,17 @@ class Bench:
             entry["pending_seen"] = True
             self._decide(slot, entry)
             return
-        if (state, xlate) != entry["final"]:
-            self.errors.append(f"slot {slot} va {entry['va']:#x}: state {state} xlate {xlate}, "
-                               f"expected {entry['final']}")
+        final = (entry["final"] + (0,))[:3]
+        if (state, xlate, data_error) != final:
+            self.errors.append(f"slot {slot} va {entry['va']:#x}: state {state} xlate {xlate} "
+                               f"data {data_error}, expected {final}")
         elif state == LINE_READY:
             want = [line_data(entry["pa"], b, entry.get("version", 0)) for b in range(2)]
             if self.store.get(slot) != want:
                 self.errors.append(f"slot {slot} READY with data other than PA line {entry['pa']:#x}")
-        if entry["final"][1] == 0 and entry["pa"] is not None and not entry["ar_seen"]:
+        if final[1] == 0 and entry["pa"] is not None and not entry["ar_seen"]:
             self.errors.append(f"slot {slot} finished without its AR")
-        if entry["final"] == (LINE_ERROR, 1) and entry["ar_seen"]:
+        if final == (LINE_ERROR, 1, 0) and entry["ar_seen"]:
             self.errors.append(f"slot {slot} issued an AR after a translation fault")
         entries.pop(0)
         if not entries:
@@ -605,7 +615,7 @@ async def entry_word_errors(dut):
         await RisingEdge(dut.clk)
     miss.entry_ref_q[0].value = int(miss.entry_ref_q[0].value) ^ 0x11
     bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, ((vpn << 5) | 1) << 7))
-    bench.expect[2][0]["final"] = (LINE_ERROR, 0)
+    bench.expect[2][0]["final"] = (LINE_ERROR, 0, 1)
     bench.expect[2][0]["pa"] = None
     await bench.settle()
     assert len(bench.ar_log) == ars
@@ -620,7 +630,7 @@ async def entry_word_errors(dut):
     # Entry 0 took the line at this edge and reads its word at the next one
     ram[0].value = int(ram[0].value) ^ 0x3
     bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, 0))
-    bench.expect[3][0]["final"] = (LINE_ERROR, 0)
+    bench.expect[3][0]["final"] = (LINE_ERROR, 0, 1)
     bench.expect[3][0]["pa"] = None
     await bench.settle()
     assert bench.events[CNT_META_ERROR] == 2
@@ -635,7 +645,7 @@ async def entry_word_errors(dut):
     miss.entry_ref_q[0].value = int(miss.entry_ref_q[0].value) ^ 0x30
     fills_before = dict(bench.store)
     bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, line_va << 7))
-    bench.expect[4][0]["final"] = (LINE_ERROR, 0)
+    bench.expect[4][0]["final"] = (LINE_ERROR, 0, 1)
     await bench.settle()
     assert bench.events[CNT_META_ERROR] == 3
     assert bench.store == fills_before, "dropped fill wrote the data store"
@@ -732,14 +742,14 @@ async def refetch_entry_errors(dut):
     await bench.settle()
 
     async def wait_state(state):
-        while int(miss.refetch_state_q.value) != state:
+        while int(miss.u_refetch.state_q.value) != state:
             await RisingEdge(dut.clk)
 
     # Single-bit error in the slot and VA word while the refetch runs
     bench.axi_latency = (30, 30)
     bench.refetch(10, vpn << 5)
     await wait_state(refetch_data)
-    miss.refetch_word_q.value = int(miss.refetch_word_q.value) ^ (1 << 3)
+    miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ (1 << 3)
     await bench.settle()
     assert bench.updates[-1][1:] == (10, LINE_READY, 0)
 
@@ -751,7 +761,7 @@ async def refetch_entry_errors(dut):
     xlates = len(bench.xlate_log)
     bench.refetch(11, (vpn << 5) | 1)
     await wait_state(refetch_ar)
-    miss.refetch_pa_q.value = int(miss.refetch_pa_q.value) ^ 0x5
+    miss.u_refetch.pa_q.value = int(miss.u_refetch.pa_q.value) ^ 0x5
     bench.arready_chance = 1.0
     await bench.settle()
     assert [x[1] for x in bench.xlate_log[xlates:]] == [REFETCH_REQUESTER]
@@ -762,7 +772,7 @@ async def refetch_entry_errors(dut):
     stored = dict(bench.store)
     bench.refetch(12, (vpn << 5) | 2)
     await wait_state(refetch_data)
-    miss.refetch_word_q.value = int(miss.refetch_word_q.value) ^ 0x6
+    miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x6
     bench.expect.pop(12)
     bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, 0))
     for _ in range(100):
@@ -775,4 +785,61 @@ async def refetch_entry_errors(dut):
     bench.refetch(13, (vpn << 5) | 3)
     await bench.settle()
     assert bench.updates[-1][1:] == (13, LINE_READY, 0)
+    bench.check()
+
+
+@cocotb.test()
+async def refetch_bad_va(dut):
+    """A refetch whose VA came from a bad tag uses the recorded address, and without one it
+    closes the line with the data flag and an address-free DATA record, never translating."""
+    bench = Bench(dut, seed=35)
+    await bench.start()
+    vpn = 0x0FACE0FAC
+    bench.map_page(vpn, 0x0654321)
+    bench.allocate(30, vpn << 5)
+    await bench.settle()
+    assert int(dut.alloc_spare.value) == 1
+
+    # Recorded address: read again from it
+    xlates = len(bench.xlate_log)
+    bench.refetch(30, (vpn << 5) ^ 0x155, va_bad=1)
+    await bench.settle()
+    assert bench.updates[-1][1:] == (30, LINE_READY, 0)
+    assert len(bench.xlate_log) == xlates
+
+    # No recorded address after a translation fault
+    bench.faults.add(vpn + 1)
+    bench.allocate(31, (vpn + 1) << 5)
+    await bench.settle()
+    ars = len(bench.ar_log)
+    xlates = len(bench.xlate_log)
+    bench.refetch(31, ((vpn + 1) << 5) ^ 0x2AA, va_bad=1)
+    await bench.settle()
+    assert bench.updates[-1][1:] == (31, LINE_ERROR, 0)
+    assert len(bench.xlate_log) == xlates and len(bench.ar_log) == ars
+    assert bench.records[-1] == (FAULT_DATA, STATUS_DATA_ERROR, 0)
+    bench.check()
+
+
+@cocotb.test()
+async def spare_entries(dut):
+    """The spare flag says that at least two fill entries are free."""
+    bench = Bench(dut, seed=36)
+    await bench.start()
+    vpn = 0x012345678
+    bench.map_page(vpn, 0x0ABCDE)
+    bench.tlb_latency = (400, 400)
+    for slot in range(127):
+        bench.allocate(slot, (vpn << 5) | (slot & 31))
+    while bench.alloc_queue or bench.alloc_current is not None:
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.alloc_ready.value) == 1 and int(dut.alloc_spare.value) == 0
+    bench.allocate(127, vpn << 5)
+    while bench.alloc_queue or bench.alloc_current is not None:
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.alloc_ready.value) == 0 and int(dut.alloc_spare.value) == 0
+    await bench.settle()
+    assert int(dut.alloc_spare.value) == 1
     bench.check()
