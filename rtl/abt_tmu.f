@@ -1,5 +1,12 @@
 rtl/abt_pkg.sv
 rtl/lib/abt_secded_pkg.sv
+rtl/units/abt_lod_tables_pkg.sv
+rtl/units/abt_cube_tables_pkg.sv
+rtl/units/abt_dsc_pkg.sv
+rtl/units/abt_filter_fp_pkg.sv
+rtl/units/abt_decode_srgb_pkg.sv
+rtl/units/abt_addr_tables_pkg.sv
+rtl/units/abt_addr_pkg.sv
 rtl/if/abt_stream_if.sv
 rtl/if/abt_axi_rd_if.sv
 rtl/if/abt_dsc_side_if.sv
@@ -15,17 +22,40 @@ rtl/lib/abt_ram_1p.sv
 rtl/lib/abt_ram_1r1w.sv
 rtl/lib/abt_fifo.sv
 rtl/lib/abt_skid.sv
+rtl/units/abt_fe_reqram.sv
 rtl/units/abt_fe.sv
+rtl/units/abt_dsc_level.sv
+rtl/units/abt_dsc_fill.sv
 rtl/units/abt_dsc.sv
+rtl/units/abt_cube_fadd.sv
+rtl/units/abt_cube_layer.sv
+rtl/units/abt_cube_fmul.sv
+rtl/units/abt_cube_recip.sv
+rtl/units/abt_cube_face.sv
 rtl/units/abt_cube.sv
+rtl/units/abt_lod_log2.sv
+rtl/units/abt_lod_lane.sv
 rtl/units/abt_lod.sv
+rtl/units/abt_addr_seq.sv
+rtl/units/abt_addr_coord.sv
+rtl/units/abt_addr_foot.sv
+rtl/units/abt_addr_split.sv
 rtl/units/abt_addr.sv
+rtl/units/abt_tag_bank.sv
 rtl/units/abt_tag.sv
 rtl/units/abt_fpfifo.sv
+rtl/units/abt_miss_pick.sv
+rtl/units/abt_miss_slots.sv
+rtl/units/abt_miss_close.sv
+rtl/units/abt_miss_refetch.sv
+rtl/units/abt_miss_route.sv
 rtl/units/abt_miss.sv
 rtl/units/abt_utlb.sv
+rtl/units/abt_data_store.sv
 rtl/units/abt_data.sv
 rtl/units/abt_decode.sv
+rtl/units/abt_filter_fmul.sv
+rtl/units/abt_filter_fadd.sv
 rtl/units/abt_filter.sv
 rtl/units/abt_ret.sv
 rtl/units/abt_fault.sv

@@ -1,0 +1,15 @@
+rtl/chk/abt_addr_chk.sv
+rtl/chk/abt_fe_chk.sv
+rtl/chk/abt_ret_chk.sv
+rtl/chk/abt_fault_chk.sv
+rtl/chk/abt_regs_chk.sv
+rtl/chk/abt_tag_chk.sv
+rtl/chk/abt_fpfifo_chk.sv
+rtl/chk/abt_data_chk.sv
+rtl/chk/abt_cube_chk.sv
+rtl/chk/abt_lod_chk.sv
+rtl/chk/abt_miss_chk.sv
+rtl/chk/abt_utlb_chk.sv
+rtl/chk/abt_dsc_chk.sv
+rtl/chk/abt_decode_chk.sv
+rtl/chk/abt_filter_chk.sv
