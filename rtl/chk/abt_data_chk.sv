@@ -26,6 +26,43 @@ module abt_data_chk
     input texel_ref_t [TEXELS_PER_PASS-1:0]      head_texel,
     input logic [DATA_BANKS-1:0][TAG_BANK_W-1:0] bank_line
 );
+  // Longest wait on a refetch. Memory answers within a few hundred clocks, so this is only
+  // reached when nothing will ever end the wait.
+  localparam int unsigned WATCHDOG = 4096;
+  localparam int unsigned WAIT_W = $clog2(WATCHDOG) + 1;
+
+  logic [WAIT_W-1:0] request_wait_q;
+  logic [WAIT_W-1:0] watch_wait_q;
+  logic [WAIT_W-1:0] reread_wait_q;
+  logic              rewound_q;
+
+  // Wait counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_wait_q <= '0;
+      watch_wait_q <= '0;
+      reread_wait_q <= '0;
+      rewound_q <= 1'b0;
+    end else begin
+      request_wait_q <= (refetch_valid && !refetch_ready) ? request_wait_q + 1'b1 : '0;
+      watch_wait_q <= watch_valid ? watch_wait_q + 1'b1 : '0;
+      if (rewind) begin
+        rewound_q <= 1'b1;
+      end else if (issue) begin
+        rewound_q <= 1'b0;
+      end
+      reread_wait_q <= rewound_q ? reread_wait_q + 1'b1 : '0;
+    end
+  end
+
+  // Every wait on a refetch ends: the entry takes the request, the line leaves READY, and the
+  // rewound entry is read again
+  a_refetch_taken: assert property (@(posedge clk) disable iff (!rst_n)
+      request_wait_q < WAIT_W'(WATCHDOG));
+  a_watch_ends: assert property (@(posedge clk) disable iff (!rst_n)
+      watch_wait_q < WAIT_W'(WATCHDOG));
+  a_rewound_read: assert property (@(posedge clk) disable iff (!rst_n)
+      reread_wait_q < WAIT_W'(WATCHDOG));
   // Outputs hold while stalled
   a_pass_stable: assert property (@(posedge clk) disable iff (!rst_n)
       (pass_valid && !pass_ready) |=> (pass_valid && $stable(pass_data)));

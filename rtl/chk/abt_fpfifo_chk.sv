@@ -13,6 +13,7 @@ module abt_fpfifo_chk
     input logic                     rd_valid,
     input fp_entry_t                rd_entry,
     input logic                     rd_payload_bad,
+    input logic                     rd_side_repaired,
     input logic                     rd_advance,
     input logic                     retire,
     input logic                     rewind
@@ -40,7 +41,7 @@ module abt_fpfifo_chk
       retire |-> (read_ptr != retire_ptr));
   a_head_stable: assert property (@(posedge clk) disable iff (!rst_n)
       (rd_valid && !rd_advance && !rewind)
-      |=> (rd_valid && $stable(rd_entry) && $stable(rd_payload_bad)));
+      |=> (rd_valid && $stable(rd_entry) && $stable(rd_payload_bad) && $stable(rd_side_repaired)));
   a_push_room: assert property (@(posedge clk) disable iff (!rst_n)
       push |-> (stored != (FPFIFO_PTR_W + 1)'(FPFIFO_DEPTH)));
 endmodule
@@ -57,6 +58,7 @@ bind abt_fpfifo abt_fpfifo_chk u_chk (
     .rd_valid(rd.rd_valid),
     .rd_entry(rd.rd_entry),
     .rd_payload_bad(rd.rd_payload_bad),
+    .rd_side_repaired(rd.rd_side_repaired),
     .rd_advance(rd.rd_advance),
     .retire(rd.retire),
     .rewind(rd.rewind)

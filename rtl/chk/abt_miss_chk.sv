@@ -60,6 +60,8 @@ module abt_miss_chk
   logic [REQUESTERS-1:0]  asked_q;
   logic [CACHE_LINES-1:0] busy_q;
   logic                   line_id;
+  logic                   refetch_open_q;
+  logic [SLOT_W-1:0]      refetch_taken_slot_q;
 
   assign ar_fire = arvalid && arready;
   assign r_fire = rvalid && rready;
@@ -92,6 +94,23 @@ module abt_miss_chk
       if (alloc_fire) begin
         busy_q[alloc_slot] <= 1'b1;
       end
+    end
+  end
+
+  // Slot of the refetch under way; a refetch whose own word is lost closes it without PENDING
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refetch_open_q <= 1'b0;
+    end else if (refetch_valid && refetch_ready) begin
+      refetch_open_q <= 1'b1;
+    end else if (refetch_ready) begin
+      refetch_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refetch_valid && refetch_ready) begin
+      refetch_taken_slot_q <= refetch_slot;
     end
   end
 
@@ -159,7 +178,9 @@ module abt_miss_chk
   a_fill_owned: assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid |-> busy_q[fill_slot]);
   a_update_owned: assert property (@(posedge clk) disable iff (!rst_n)
-      (update_valid && (update_state != LINE_PENDING)) |-> busy_q[update_slot]);
+      (update_valid && (update_state != LINE_PENDING))
+      |-> (busy_q[update_slot]
+           || (refetch_open_q && update_slot == refetch_taken_slot_q && update_state == LINE_ERROR)));
   a_update_state: assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |-> (update_state != LINE_INVALID));
   a_refetch_stable: assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,8 @@ interface abt_fpfifo_if
   logic      rd_valid;
   fp_entry_t rd_entry;
   logic      rd_payload_bad;
+  // One copy of a side word was uncorrectable and the other copy was used
+  logic      rd_side_repaired;
   logic      rd_advance;
 
   // Oldest read entry leaves the FIFO and frees its place
@@ -20,10 +22,10 @@ interface abt_fpfifo_if
   // Read pointer goes back to the oldest unretired entry
   logic      rewind;
 
-  modport fifo(output rd_valid, output rd_entry, output rd_payload_bad,
+  modport fifo(output rd_valid, output rd_entry, output rd_payload_bad, output rd_side_repaired,
                input rd_advance, input retire, input rewind);
-  modport data(input rd_valid, input rd_entry, input rd_payload_bad,
+  modport data(input rd_valid, input rd_entry, input rd_payload_bad, input rd_side_repaired,
                output rd_advance, output retire, output rewind);
-  modport monitor(input rd_valid, input rd_entry, input rd_payload_bad,
+  modport monitor(input rd_valid, input rd_entry, input rd_payload_bad, input rd_side_repaired,
                   input rd_advance, input retire, input rewind);
 endinterface

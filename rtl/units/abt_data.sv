@@ -28,6 +28,7 @@ module abt_data
   typedef struct packed {
     fp_entry_t                               entry;
     logic                                    payload_bad;
+    logic                                    side_repaired;
     logic [TAG_BANKS-1:0]                    line_error;
     logic [TAG_BANKS-1:0]                    line_xlate;
     logic [TAG_BANKS-1:0]                    line_bad;
@@ -111,6 +112,16 @@ module abt_data
   logic [RETRY_W-1:0]                     retries_q;
   logic                                   quad_error_q;
 
+  // Lines of the quad so far that decide its record
+  logic                                   quad_data_q;
+  logic [VA_W-1:0]                        quad_data_va_q;
+  logic                                   quad_other_q;
+  logic                                   entry_other;
+  logic                                   entry_data;
+  logic                                   pass_data;
+  logic                                   data_record;
+  logic [VA_W-1:0]                        data_record_va;
+
   // Pass assembly
   pass_raw_t                              pass_q;
   logic [RANK_W-1:0]                      xlate_rank_q;
@@ -120,6 +131,10 @@ module abt_data
   logic [RANK_W-1:0]                      xlate_rank_next;
   logic [RANK_W-1:0]                      bus_rank_next;
   logic [VA_W-1:0]                        bus_va_next;
+  logic [RANK_W-1:0]                      data_rank_q;
+  logic [VA_W-1:0]                        data_va_q;
+  logic [RANK_W-1:0]                      data_rank_next;
+  logic [VA_W-1:0]                        data_va_next;
   pass_raw_t                              pass_emit;
   pass_raw_t                              error_pass;
 
@@ -139,6 +154,7 @@ module abt_data
   always_comb begin
     head.entry = rd.rd_entry;
     head.payload_bad = rd.rd_payload_bad;
+    head.side_repaired = rd.rd_side_repaired;
     for (int index = 0; index < TAG_BANKS; index++) begin
       automatic logic used = rd.rd_entry.side.line_valid[index];
       head.line_bad[index] = used && line.head_state_bad[index];
@@ -286,7 +302,8 @@ module abt_data
 
     need_out = (action == ACT_PASS) ? check_q.entry.side.mark.last_sub
                                     : (action != ACT_REFETCH && end_of_quad);
-    need_fault = action == ACT_FIFO_ERROR || action == ACT_DATA_ERROR;
+    need_fault = action == ACT_FIFO_ERROR || action == ACT_DATA_ERROR
+                 || (action == ACT_PASS && end_of_quad && data_record);
   end
 
   assign out_free = !out_valid_q || pass_out.ready;
@@ -379,6 +396,8 @@ module abt_data
     xlate_rank_next = xlate_rank_q;
     bus_rank_next = bus_rank_q;
     bus_va_next = bus_va_q;
+    data_rank_next = data_rank_q;
+    data_va_next = data_va_q;
     status = pass_q.info.status;
     if (check_q.entry.side.mark.first_sub) begin
       pass_next = '0;
@@ -386,6 +405,8 @@ module abt_data
       xlate_rank_next = RANK_NONE;
       bus_rank_next = RANK_NONE;
       bus_va_next = '0;
+      data_rank_next = RANK_NONE;
+      data_va_next = '0;
       status = STATUS_OK;
     end
 
@@ -422,6 +443,11 @@ module abt_data
           end
         end else if (check_q.line_data_error[index]) begin
           status = merge_status(status, STATUS_DATA_ERROR);
+          if (line_rank[index] < data_rank_next) begin
+            data_rank_next = line_rank[index];
+            data_va_next = check_q.line_tag_bad[index] ? '0
+                                                       : {check_q.line_va[index], LINE_OFS_W'(0)};
+          end
         end else begin
           status = merge_status(status, STATUS_BUS_ERROR);
           if (line_rank[index] < bus_rank_next) begin
@@ -445,6 +471,53 @@ module abt_data
       xlate_rank_q <= xlate_rank_next;
       bus_rank_q <= bus_rank_next;
       bus_va_q <= bus_va_next;
+      data_rank_q <= data_rank_next;
+      data_va_q <= data_va_next;
+    end
+  end
+
+  // A line closed with the data flag gives its quad one DATA record, made when the quad's last
+  // entry retires and only if no translation fault or bus error decides the quad's status. The
+  // VA is the first such line in pass order and, within a pass, in texel order.
+  always_comb begin
+    entry_other = 1'b0;
+    entry_data = 1'b0;
+    for (int index = 0; index < TAG_BANKS; index++) begin
+      if (check_q.line_error[index]) begin
+        if (check_q.line_xlate[index] || !check_q.line_data_error[index]) begin
+          entry_other = 1'b1;
+        end else begin
+          entry_data = 1'b1;
+        end
+      end
+    end
+
+    // Kept off the rank compare, because the record request feeds the retire decision
+    pass_data = entry_data || (!check_q.entry.side.mark.first_sub && data_rank_q != RANK_NONE);
+    data_record = (quad_data_q || pass_data) && !quad_other_q && !entry_other;
+    data_record_va = quad_data_q ? quad_data_va_q : data_va_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quad_data_q <= 1'b0;
+      quad_other_q <= 1'b0;
+    end else if (check_retire) begin
+      if (end_of_quad) begin
+        quad_data_q <= 1'b0;
+        quad_other_q <= 1'b0;
+      end else if (action == ACT_PASS) begin
+        quad_other_q <= quad_other_q || entry_other;
+        if (check_q.entry.side.mark.last_sub && pass_data) begin
+          quad_data_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_retire && action == ACT_PASS && check_q.entry.side.mark.last_sub && !quad_data_q) begin
+      quad_data_va_q <= data_va_next;
     end
   end
 
@@ -486,8 +559,11 @@ module abt_data
     fault_next.kind = FAULT_DATA;
     fault_next.id = check_q.entry.side.id;
     fault_next.status = STATUS_DATA_ERROR;
+    fault_next.desc_index = check_q.entry.side.id.desc_index;
     if (action == ACT_DATA_ERROR && !check_q.line_tag_bad[fail_line]) begin
       fault_next.address = {check_q.line_va[fail_line], LINE_OFS_W'(0)};
+    end else if (action == ACT_PASS) begin
+      fault_next.address = data_record_va;
     end
   end
 
@@ -521,6 +597,6 @@ module abt_data
                                   && |check_q.line_bad;
     err_event[CNT_TAG_PARITY] = check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
                                 && check_q.line_tag_bad[fail_line];
-    err_event[CNT_FIFO_DBE] = check_retire && check_q.payload_bad;
+    err_event[CNT_FIFO_DBE] = check_retire && (check_q.payload_bad || check_q.side_repaired);
   end
 endmodule

@@ -23,6 +23,7 @@ module abt_fpfifo
   typedef struct packed {
     fp_entry_t entry;
     logic      payload_bad;
+    logic      side_repaired;
   } buffered_t;
 
   // Pointers carry a wrap bit
@@ -139,19 +140,23 @@ module abt_fpfifo
   logic [SIDE_WORDS*WORD_W-1:0] side_merged;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         side_lost;
+  logic                         side_repaired;
 
   always_comb begin
     side_lost = 1'b0;
+    side_repaired = 1'b0;
     for (int word = 0; word < SIDE_WORDS; word++) begin
       side_merged[word*WORD_W+:WORD_W] = side_double[0][word]
                                          ? side_read_data[1][word*WORD_W+:WORD_W]
                                          : side_read_data[0][word*WORD_W+:WORD_W];
       side_lost = side_lost || (side_double[0][word] && side_double[1][word]);
+      side_repaired = side_repaired || (side_double[0][word] != side_double[1][word]);
     end
 
     landed.entry.side = side_merged[SIDE_W-1:0];
     landed.entry.payload = payload_read_data[PAYLOAD_W-1:0];
     landed.payload_bad = |payload_double || side_lost;
+    landed.side_repaired = side_repaired && !side_lost;
     if (side_lost) begin
       landed.entry.side.line_valid = '0;
     end
@@ -214,4 +219,5 @@ module abt_fpfifo
   assign rd.rd_valid = buffer_count_q != '0;
   assign rd.rd_entry = buffer_q[0].entry;
   assign rd.rd_payload_bad = buffer_q[0].payload_bad;
+  assign rd.rd_side_repaired = buffer_q[0].side_repaired;
 endmodule

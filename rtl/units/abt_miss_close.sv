@@ -1,7 +1,8 @@
 // Closes miss entries that end without a good fill. It takes one entry at a time, reads its
 // word, sets the line ERROR unless a bus error already did, and sends the fault record of a
-// bus error or an uncorrectable entry word. A line closed for an uncorrectable entry carries
-// the data flag. The refetch entry is the candidate above the fills.
+// bus error. A line closed for an uncorrectable entry carries the data flag, and the data store
+// makes the DATA record of each quad that reads it. The refetch entry is the candidate above
+// the fills and goes first, because the data store head waits on it.
 module abt_miss_close
   import abt_pkg::*;
 #(
@@ -40,6 +41,7 @@ module abt_miss_close
   close_state_e       state_q;
   logic               found;
   logic [INDEX_W-1:0] pick;
+  logic [INDEX_W-1:0] fill_pick;
   logic               start;
   logic               kind_meta;
   logic               record_valid_q;
@@ -54,8 +56,10 @@ module abt_miss_close
       .request(request),
       .take(start),
       .found(found),
-      .index(pick)
+      .index(fill_pick)
   );
+
+  assign pick = request[ENTRIES] ? INDEX_W'(ENTRIES) : fill_pick;
 
   assign start = (state_q == CLOSE_IDLE) && found;
   assign word_read = start && !pick[ENTRY_W];
@@ -86,7 +90,7 @@ module abt_miss_close
         end
         CLOSE_DECODE: begin
           update_valid <= !kind_bus && (slot_good || word_good);
-          record_valid_q <= !kind_xlate;
+          record_valid_q <= kind_bus;
           state_q <= CLOSE_SEND;
         end
         CLOSE_SEND: begin
@@ -112,8 +116,8 @@ module abt_miss_close
       update_xlate <= kind_xlate;
       update_data_error <= kind_meta;
       record_q <= '0;
-      record_q.kind <= kind_bus ? FAULT_LINE_BUS : FAULT_DATA;
-      record_q.status <= kind_bus ? STATUS_BUS_ERROR : STATUS_DATA_ERROR;
+      record_q.kind <= FAULT_LINE_BUS;
+      record_q.status <= STATUS_BUS_ERROR;
       record_q.address <= {word_good ? word_va : LINE_VA_W'(0), LINE_OFS_W'(0)};
     end
   end

@@ -2,8 +2,10 @@
 // owns the slot and marks it PENDING, then reads the line again from the physical address
 // recorded for the slot, or translates its line VA first when there is none. A request whose
 // VA came from a bad tag is never translated, so without a recorded address it closes the line
-// with the data flag. The slot, VA and address are kept with SECDED. An unreadable request
-// word drops the refetch, which then closes with a DATA record.
+// with the data flag. The slot, VA and address are kept with SECDED, and the slot once more in
+// a word of its own. An unreadable request word drops the refetch, and the entry then closes
+// the line with the data flag through the second slot, after any fill that owns the slot has
+// ended, so the data store head always sees the line leave READY.
 module abt_miss_refetch
   import abt_pkg::*;
 (
@@ -88,6 +90,7 @@ module abt_miss_refetch
   localparam int unsigned REQUEST_W = $bits(request_word_t);
   localparam int unsigned STORED_REQUEST_W = ECC_CHECK_W + REQUEST_W;
   localparam int unsigned STORED_PA_W = ECC_CHECK_W + LINE_PA_W;
+  localparam int unsigned STORED_SLOT_W = ECC_CHECK_W + SLOT_W;
 
   refetch_state_e             state_q;
   kind_e                      kind_q;
@@ -96,12 +99,18 @@ module abt_miss_refetch
   logic                       error_q;
   logic [STORED_REQUEST_W-1:0]   word_q;
   logic [STORED_PA_W-1:0]     pa_q;
+  logic [STORED_SLOT_W-1:0]   slot_copy_q;
 
   logic [ECC_WORD_W-1:0]      word_code;
   logic [ECC_DATA_W-1:0]      word_data;
   logic                       word_corrected;
   logic                       word_bad;
   request_word_t              fields;
+  logic [ECC_WORD_W-1:0]      slot_code;
+  logic [ECC_DATA_W-1:0]      slot_data;
+  logic                       slot_corrected;
+  logic                       slot_bad;
+  logic                       slot_known;
   logic                       pa_load;
   logic [LINE_PA_W-1:0]       pa_next;
   logic [ECC_WORD_W-1:0]      pa_code;
@@ -126,8 +135,21 @@ module abt_miss_refetch
       .double_error(word_bad)
   );
 
+  abt_secded_enc u_slot_enc (
+      .data(ECC_DATA_W'(request_slot)),
+      .code(slot_code)
+  );
+
+  abt_secded_dec u_slot_dec (
+      .code({slot_copy_q[STORED_SLOT_W-1:SLOT_W], (ECC_DATA_W - SLOT_W)'(0), slot_copy_q[SLOT_W-1:0]}),
+      .data(slot_data),
+      .single_error(slot_corrected),
+      .double_error(slot_bad)
+  );
+
   assign fields = word_data[REQUEST_W-1:0];
-  assign slot = fields.slot;
+  assign slot = word_bad ? slot_data[SLOT_W-1:0] : fields.slot;
+  assign slot_known = !word_bad || !slot_bad;
   assign line_va = fields.line_va;
   assign lost = (state_q != REFETCH_FREE) && word_bad && !drop_q;
   assign stop = lost || drop_q;
@@ -153,6 +175,7 @@ module abt_miss_refetch
   always_ff @(posedge clk) begin
     if (request_valid && request_ready) begin
       word_q <= {word_code[ECC_WORD_W-1:ECC_DATA_W], word_code[REQUEST_W-1:0]};
+      slot_copy_q <= {slot_code[ECC_WORD_W-1:ECC_DATA_W], slot_code[SLOT_W-1:0]};
     end
     if (pa_load) begin
       pa_q <= {pa_code[ECC_WORD_W-1:ECC_DATA_W], pa_code[LINE_PA_W-1:0]};
@@ -173,7 +196,7 @@ module abt_miss_refetch
   assign close_request = (state_q == REFETCH_CLOSE);
   assign close_bus = (kind_q == KIND_BUS);
   assign close_xlate = (kind_q == KIND_XLATE);
-  assign close_slot_good = !word_bad;
+  assign close_slot_good = slot_known;
   assign close_va_good = !word_bad && !fields.va_bad;
 
   // Entry state
@@ -185,8 +208,11 @@ module abt_miss_refetch
       error_q <= 1'b0;
       drop_q <= 1'b0;
     end else begin
+      // A close under way keeps its kind, so a bus error still gets its record
       if (lost) begin
         drop_q <= 1'b1;
+      end
+      if (lost && state_q != REFETCH_CLOSE) begin
         kind_q <= KIND_META;
       end
 
@@ -198,7 +224,7 @@ module abt_miss_refetch
           end
         end
         REFETCH_OWNER: begin
-          if (lost) begin
+          if (stop && (!slot_owned || !slot_known)) begin
             state_q <= REFETCH_CLOSE;
           end else if (update_taken) begin
             state_q <= REFETCH_LOOKUP;
@@ -274,7 +300,9 @@ module abt_miss_refetch
   /* verilator lint_off UNUSEDSIGNAL */
   // Padding bits carry no information and corrections are silent
   logic unused_bits;
-  assign unused_bits = ^{word_corrected, pa_corrected, word_data[ECC_DATA_W-1:REQUEST_W],
+  assign unused_bits = ^{word_corrected, pa_corrected, slot_corrected,
+                         slot_data[ECC_DATA_W-1:SLOT_W], slot_code[ECC_DATA_W-1:SLOT_W],
+                         word_data[ECC_DATA_W-1:REQUEST_W],
                          pa_data[ECC_DATA_W-1:LINE_PA_W], word_code[ECC_DATA_W-1:REQUEST_W],
                          pa_code[ECC_DATA_W-1:LINE_PA_W]};
   /* verilator lint_on UNUSEDSIGNAL */

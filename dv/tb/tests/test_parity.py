@@ -336,8 +336,8 @@ async def test_miss_entry_double_bit(dut):
     else:
         raise AssertionError("no fill for the line")
     entry = fills[0][1]
-    word = dut.u_miss.u_word_ram.mem[entry]
-    # the word may still be written around the AR, so the flip waits for the burst to be under way
+    # After the AR the R beats take the slot from the entry's protected copy, not from its word
+    word = dut.u_miss.entry_ref_q[entry]
     await ClockCycles(dut.clk, 50)
     flip(word, [0, 1])
     await ClockCycles(dut.clk, env.memory.latency - 60)

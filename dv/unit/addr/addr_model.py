@@ -20,7 +20,7 @@ def array(count, element):
     return ("array", count, element)
 
 
-QUAD_ID = [("slot", 5), ("beat", 3), ("warp_id", 6), ("lane_mask", 4)]
+QUAD_ID = [("slot", 5), ("beat", 3), ("warp_id", 6), ("lane_mask", 4), ("desc_index", 16)]
 TEX = [("level_offset", array(15, 26)), ("layer_stride", 26), ("base_line", 41), ("format", 4),
        ("srgb", 1), ("view", 2), ("width_m1", 14), ("height_m1", 14), ("layers_m1", 11),
        ("levels_m1", 4)]

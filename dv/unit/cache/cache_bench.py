@@ -207,7 +207,7 @@ class CacheBench:
         number = self.next_quad
         self.next_quad += 1
         return {"tag": {"slot": number % 32, "beat": (number // 32) % 8},
-                "warp_id": number % 64, "lane_mask": 0xF}
+                "warp_id": number % 64, "lane_mask": 0xF, "desc_index": (number * 40503 + 7) & 0xFFFF}
 
     def make_info(self, quad):
         info = ct.blank(ct.PASS_INFO)

@@ -6,7 +6,7 @@
 
 PASS_MARK = [("first_sub", 1), ("last_sub", 1), ("last_pass", 1), ("null_pass", 1)]
 QUAD_TAG = [("slot", 5), ("beat", 3)]
-QUAD_ID = [("tag", QUAD_TAG), ("warp_id", 6), ("lane_mask", 4)]
+QUAD_ID = [("tag", QUAD_TAG), ("warp_id", 6), ("lane_mask", 4), ("desc_index", 16)]
 LANE_WEIGHT = [("active", 1), ("linear", 1), ("alpha", 8), ("beta", 8), ("coarse", 1),
                ("blend", 1), ("level_frac", 8), ("probes", 5)]
 PASS_INFO = [("id", QUAD_ID), ("status", 3), ("desc_entry", 6), ("samp_entry", 6),

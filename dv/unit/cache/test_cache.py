@@ -236,7 +236,7 @@ async def double_bit_error_refetch(dut):
     assert bench.errors[ct.CNT_DATA_DBE] == 1
 
     # Every refetch comes back bad: DATA_ERROR after the second
-    _, passes = bench.add_quad([[{0: line_va}]])
+    quad, passes = bench.add_quad([[{0: line_va}]])
     bench.expect_error_quad(passes)
     bank = read_bank(passes[0])
     bench.miss.corrupt_bank = bank
@@ -250,6 +250,7 @@ async def double_bit_error_refetch(dut):
     fault = bench.faults[0]
     assert fault["kind"] == ct.FAULT_DATA and fault["address"] == line_va << 7
     assert fault["status"] == ct.STATUS_DATA_ERROR
+    assert fault["id"] == quad and fault["desc_index"] == quad["desc_index"]
 
     # The line is good again after a later refetch
     _, passes = bench.add_quad([[{0: line_va}]])
@@ -292,8 +293,10 @@ async def fifo_payload_error(dut):
     bench.pass_rate = 1.0
     await bench.run()
     finish(bench)
-    assert bench.errors[ct.CNT_FIFO_DBE] == 2
+    # Two lost payloads and one side word taken from its second copy
+    assert bench.errors[ct.CNT_FIFO_DBE] == 3
     assert len(bench.faults) == 2 and all(item["address"] == 0 for item in bench.faults)
+    assert all(item["desc_index"] == item["id"]["desc_index"] for item in bench.faults)
 
 
 @cocotb.test()
@@ -598,14 +601,22 @@ async def data_flag_errors(dut):
     bench.miss.data_vas = {lost}
     bench.miss.bus_vas = {bus}
     bench.miss.xlate_vas = {xlate}
-    bench.add_quad([[{0: lost, 2: good}]])
+    first, _ = bench.add_quad([[{0: lost, 2: good}]])
     bench.add_quad([[{0: lost}, {1: bus}]])
     bench.add_quad([[{0: lost}, {3: xlate}]])
+    # Two passes on the line: still one record, made at the end of the quad
+    last, _ = bench.add_quad([[{0: lost}], [{0: lost}]])
     await bench.run()
     finish(bench)
     statuses = [item["info"]["status"] for item in bench.passes]
-    assert statuses == [ct.STATUS_DATA_ERROR, ct.STATUS_BUS_ERROR, ct.STATUS_XLATE_FAULT], statuses
-    assert not bench.miss.refetches and not bench.faults
+    assert statuses == [ct.STATUS_DATA_ERROR, ct.STATUS_BUS_ERROR, ct.STATUS_XLATE_FAULT,
+                        ct.STATUS_DATA_ERROR, ct.STATUS_DATA_ERROR], statuses
+    assert not bench.miss.refetches
+    # Only the quads that return DATA_ERROR get a DATA record, with their own identity
+    assert [item["id"] for item in bench.faults] == [first, last], bench.faults
+    for item in bench.faults:
+        assert item["kind"] == ct.FAULT_DATA and item["status"] == ct.STATUS_DATA_ERROR
+        assert item["address"] == lost << 7 and item["desc_index"] == item["id"]["desc_index"]
 
 
 def block_head(bench, line_va=0x0100):
@@ -690,7 +701,9 @@ async def miss_table_entry_lost(dut):
     await bench.run()
     finish(bench)
     assert bench.passes[-1]["info"]["status"] == ct.STATUS_DATA_ERROR
-    assert bench.miss_faults == 1 and bench.errors[ct.CNT_META_ERROR] >= 1
+    # The record comes from the data store with the quad, not from the miss table
+    assert bench.miss_faults == 0 and bench.errors[ct.CNT_META_ERROR] >= 1
+    assert len(bench.faults) == 1 and bench.faults[0]["address"] == line_va << 7
 
 
 @cocotb.test()
@@ -714,4 +727,38 @@ async def miss_table_tag_bad_without_address(dut):
     assert bench.passes[-1]["info"]["status"] == ct.STATUS_DATA_ERROR
     assert bench.passes[-1]["xlate_fault"] == 0
     assert bench.miss.refetch_va_bad == [1]
-    assert bench.miss_faults == 1 and bench.errors[ct.CNT_TAG_PARITY] == 1
+    assert bench.miss_faults == 0 and bench.errors[ct.CNT_TAG_PARITY] == 1
+    # The tag is bad, so the record names no line
+    assert len(bench.faults) == 1 and bench.faults[0]["address"] == 0
+
+
+@cocotb.test()
+async def miss_table_refetch_lost(dut):
+    """The refetch waits for the fill that owns its slot and loses its own word meanwhile: the
+    line is closed with the data flag, so the head stops waiting and its quad returns DATA_ERROR."""
+    bench = await start(dut, 60, real_miss=True)
+    line_va = 0x2345678
+    bench.memory.hold = True
+    quad, _ = bench.add_quad([[{1: line_va}]])
+    await bench.run(cycles=60)
+    assert len(bench.miss.allocs) == 1 and bench.memory.bursts
+    bench.flip_state_parity(bench.slot_of(line_va))
+    refetch = dut.u_miss.u_refetch
+    for _ in range(200):
+        await bench.run(cycles=1)
+        if int(refetch.state_q.value) == 1:
+            break
+    else:
+        raise AssertionError("the refetch never waited for the fill")
+    refetch.word_q.value = int(refetch.word_q.value) ^ 0x41
+    bench.miss.data_vas = {line_va}
+    await bench.run(cycles=20)
+    bench.memory.hold = False
+    await bench.run()
+    finish(bench)
+    assert bench.passes[-1]["info"]["status"] == ct.STATUS_DATA_ERROR
+    assert bench.errors[ct.CNT_META_ERROR] == 1 and bench.errors[ct.CNT_REFETCH] == 0
+    assert bench.miss_faults == 0 and len(bench.faults) == 1
+    fault = bench.faults[0]
+    assert fault["kind"] == ct.FAULT_DATA and fault["address"] == line_va << 7
+    assert fault["id"] == quad and fault["desc_index"] == quad["desc_index"]

@@ -3,7 +3,7 @@ REPO := $(abspath $(CURDIR)/../../..)
 SIM ?= verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = abt_ctrl_tb
-COCOTB_TEST_MODULES = test_fe,test_regs,test_retfault
+COCOTB_TEST_MODULES = test_fe,test_regs,test_retfault,test_guard
 COCOTB_RANDOM_SEED ?= 20261220
 export COCOTB_RANDOM_SEED
 

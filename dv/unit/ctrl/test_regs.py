@@ -62,9 +62,9 @@ def mapped_offsets():
 
 
 def pack_record(kind, slot, beat, warp_id, mask, status, parked, park_slot, address, desc_index):
-    """fault_rec_t as a packed vector, first field most significant."""
+    """fault_rec_t as a packed vector, first field most significant; the id carries the index too."""
     value = kind
-    for field, width in ((slot, 5), (beat, 3), (warp_id, 6), (mask, 4), (status, 3), (parked, 1),
+    for field, width in ((slot, 5), (beat, 3), (warp_id, 6), (mask, 4), (desc_index, 16), (status, 3), (parked, 1),
                          (park_slot, 4), (address, 48), (desc_index, 16)):
         value = (value << width) | field
     return value

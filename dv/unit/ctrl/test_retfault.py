@@ -15,22 +15,22 @@ CMD_CANCEL = 2
 CNT_FAULTQ_OVERFLOW = 11
 PARK_SLOTS = 16
 FAULTQ_DEPTH = 64
-REC_W = 93
+REC_W = 109
 
 
 def pack_record(record):
     """fault_rec_t as a packed vector, first field most significant."""
     value = record["kind"]
-    for field, width in (("slot", 5), ("beat", 3), ("warp_id", 6), ("mask", 4), ("status", 3),
-                         ("parked", 1), ("park_slot", 4), ("address", 48), ("desc_index", 16)):
-        value = (value << width) | record[field]
+    for field, width in (("slot", 5), ("beat", 3), ("warp_id", 6), ("mask", 4), ("id_desc_index", 16),
+                         ("status", 3), ("parked", 1), ("park_slot", 4), ("address", 48), ("desc_index", 16)):
+        value = (value << width) | record.get(field, 0)
     return value
 
 
 def unpack_record(value):
     record = {}
     for field, width in reversed((("kind", 3), ("slot", 5), ("beat", 3), ("warp_id", 6), ("mask", 4),
-                                  ("status", 3), ("parked", 1), ("park_slot", 4), ("address", 48),
+                                  ("id_desc_index", 16), ("status", 3), ("parked", 1), ("park_slot", 4), ("address", 48),
                                   ("desc_index", 16))):
         record[field] = value & ((1 << width) - 1)
         value >>= width

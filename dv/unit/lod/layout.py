@@ -2,7 +2,7 @@
 
 # A field is (name, width) or (name, layout) or (name, layout, count) for a packed array;
 # the first field of a packed struct is its most significant part.
-QUAD_ID = [("slot", 5), ("beat", 3), ("warp_id", 6), ("lane_mask", 4)]
+QUAD_ID = [("slot", 5), ("beat", 3), ("warp_id", 6), ("lane_mask", 4), ("desc_index", 16)]
 LANE_REQ = [("s", 32), ("t", 32), ("r", 32), ("lod", 32), ("grad", 32, 6)]
 QUAD_REQ = [("id", QUAD_ID), ("op", 4), ("desc_index", 16), ("samp_index", 12),
             ("null_quad", 1), ("status", 3), ("lane", LANE_REQ, 4)]

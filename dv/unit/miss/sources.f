@@ -15,3 +15,4 @@ rtl/units/abt_miss_refetch.sv
 rtl/units/abt_miss_route.sv
 rtl/units/abt_miss.sv
 rtl/chk/abt_miss_chk.sv
+rtl/chk/abt_miss_refetch_chk.sv

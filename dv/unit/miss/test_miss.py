@@ -7,6 +7,8 @@ physical address with ARLEN 1, ARSIZE 6 and INCR, beat 0 is bytes 0 to 63, an
 error response on either beat makes the line an error line with a LINE_BUS
 record carrying the line VA, a translation fault makes it an error line with
 the translation flag, and a refetch uses ARID 0x80 with the recorded address.
+An uncorrectable entry ends its line in ERROR with the data flag and makes no
+record here, because the DATA record names a quad and the data store makes it.
 """
 import random
 
@@ -145,7 +147,6 @@ class Bench:
             # A VA from a bad tag is never translated: the line ends with the data flag
             entry["pa"] = None
             entry["final"] = (LINE_ERROR, 0, 1)
-            self.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, 0))
             return
         else:
             pa_line = self.translate(entry["va"])
@@ -614,14 +615,13 @@ async def entry_word_errors(dut):
     for _ in range(5):
         await RisingEdge(dut.clk)
     miss.entry_ref_q[0].value = int(miss.entry_ref_q[0].value) ^ 0x11
-    bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, ((vpn << 5) | 1) << 7))
     bench.expect[2][0]["final"] = (LINE_ERROR, 0, 1)
     bench.expect[2][0]["pa"] = None
     await bench.settle()
     assert len(bench.ar_log) == ars
     assert bench.events[CNT_META_ERROR] == 1
 
-    # Double-bit error in the line VA word before translation: the record has no address
+    # Double-bit error in the line VA word before translation
     bench.tlb_latency = (3, 3)
     ram = miss.u_word_ram.mem
     bench.allocate(3, (vpn << 5) | 2)
@@ -629,7 +629,6 @@ async def entry_word_errors(dut):
         await RisingEdge(dut.clk)
     # Entry 0 took the line at this edge and reads its word at the next one
     ram[0].value = int(ram[0].value) ^ 0x3
-    bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, 0))
     bench.expect[3][0]["final"] = (LINE_ERROR, 0, 1)
     bench.expect[3][0]["pa"] = None
     await bench.settle()
@@ -644,7 +643,6 @@ async def entry_word_errors(dut):
         await RisingEdge(dut.clk)
     miss.entry_ref_q[0].value = int(miss.entry_ref_q[0].value) ^ 0x30
     fills_before = dict(bench.store)
-    bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, line_va << 7))
     bench.expect[4][0]["final"] = (LINE_ERROR, 0, 1)
     await bench.settle()
     assert bench.events[CNT_META_ERROR] == 3
@@ -730,7 +728,8 @@ async def stress(dut):
 @cocotb.test()
 async def refetch_entry_errors(dut):
     """The refetch entry corrects single-bit errors, translates again when its address cannot be
-    read, and drops the refetch with a DATA record when its slot and VA cannot be read."""
+    read, and drops the refetch when its slot and VA cannot be read, closing the line with the
+    data flag through its second copy of the slot."""
     bench = Bench(dut, seed=34)
     await bench.start()
     miss = dut.u_miss
@@ -773,13 +772,11 @@ async def refetch_entry_errors(dut):
     bench.refetch(12, (vpn << 5) | 2)
     await wait_state(refetch_data)
     miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x6
-    bench.expect.pop(12)
-    bench.expected_records.append((FAULT_DATA, STATUS_DATA_ERROR, 0))
-    for _ in range(100):
-        await RisingEdge(dut.clk)
+    bench.expect[12][0]["final"] = (LINE_ERROR, 0, 1)
     await bench.settle()
     assert bench.events[CNT_META_ERROR] == 1
     assert bench.store == stored, "dropped refetch wrote the data store"
+    assert bench.updates[-1][1:] == (12, LINE_ERROR, 0)
 
     # The entry is free again
     bench.refetch(13, (vpn << 5) | 3)
@@ -791,7 +788,7 @@ async def refetch_entry_errors(dut):
 @cocotb.test()
 async def refetch_bad_va(dut):
     """A refetch whose VA came from a bad tag uses the recorded address, and without one it
-    closes the line with the data flag and an address-free DATA record, never translating."""
+    closes the line with the data flag, never translating."""
     bench = Bench(dut, seed=35)
     await bench.start()
     vpn = 0x0FACE0FAC
@@ -817,7 +814,50 @@ async def refetch_bad_va(dut):
     await bench.settle()
     assert bench.updates[-1][1:] == (31, LINE_ERROR, 0)
     assert len(bench.xlate_log) == xlates and len(bench.ar_log) == ars
-    assert bench.records[-1] == (FAULT_DATA, STATUS_DATA_ERROR, 0)
+    assert not bench.records
+    bench.check()
+
+
+@cocotb.test()
+async def refetch_lost_before_pending(dut):
+    """A refetch whose slot and VA word is lost while a fill still owns the slot never marks it
+    PENDING: once the fill has ended, the line is closed with the data flag from the second copy
+    of the slot, so the data store head waiting on the slot sees it leave READY."""
+    bench = Bench(dut, seed=37)
+    await bench.start()
+    miss = dut.u_miss
+    vpn = 0x0DEC0DE01
+    bench.map_page(vpn, 0x0777777)
+    bench.axi_latency = (120, 120)
+    bench.allocate(40, vpn << 5)
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    bench.refetch(40, vpn << 5)
+    while bench.refetch_current is not None or bench.refetch_queue:
+        await RisingEdge(dut.clk)
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    assert int(miss.u_refetch.state_q.value) == 1, "refetch is not waiting for the fill"
+    miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x30
+    refetch = bench.expect[40][-1]
+    refetch["pending_seen"] = True
+    refetch["pa"] = None
+    refetch["final"] = (LINE_ERROR, 0, 1)
+    await bench.settle()
+    states = [u[2:] for u in bench.updates if u[1] == 40]
+    assert states == [(LINE_READY, 0), (LINE_ERROR, 0)], bench.updates
+    assert not [a for a in bench.ar_log if a[1] == ARID_REFETCH]
+    assert bench.events[CNT_META_ERROR] == 1 and bench.events[CNT_REFETCH] == 0
+    assert not bench.records
+
+    # A double-bit error in the second copy alone changes nothing
+    bench.refetch(40, vpn << 5)
+    while bench.refetch_current is not None or bench.refetch_queue:
+        await RisingEdge(dut.clk)
+    miss.u_refetch.slot_copy_q.value = int(miss.u_refetch.slot_copy_q.value) ^ 0x3
+    await bench.settle()
+    assert bench.updates[-1][1:] == (40, LINE_READY, 0)
+    assert bench.events[CNT_META_ERROR] == 1
     bench.check()
 
 
