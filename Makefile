@@ -7,7 +7,7 @@ CHK_F := rtl/chk.f
 TOP := abt_tmu
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP)
 
-.PHONY: all lint elab test model venv clean
+.PHONY: all lint elab test model venv clean format
 
 all: lint elab test
 
@@ -34,5 +34,10 @@ test: $(PYTHON)
 model:
 	$(MAKE) -f model/Makefile.frag model
 
+format:
+	verible-verilog-format --inplace $$(cat $(RTL_F) $(CHK_F) | grep -v _pkg.sv)
+
 clean:
 	rm -rf $(BUILD)
+
+include dv/mutants/Makefile.frag

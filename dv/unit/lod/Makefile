@@ -3,7 +3,7 @@ ROOT := $(abspath $(CURDIR)/../../..)
 SIM ?= verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = abt_lod_tb
-COCOTB_TEST_MODULES = test_lod
+COCOTB_TEST_MODULES = test_lod,test_guard
 COCOTB_RANDOM_SEED ?= 20261220
 export COCOTB_RANDOM_SEED
 
