@@ -124,7 +124,9 @@ def locate(tree, row):
         return None
     lines = target.read_text().splitlines()
     index = int(number) - 1
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    # Spacing inside the line does not count, so a reformatted line is still the same line
+    old = " ".join(row["old"].split())
+    matches = [i for i, text in enumerate(lines) if " ".join(text.split()) == old]
     if not matches:
         return None
     if index in matches:

@@ -17,7 +17,7 @@ LANE_WEIGHT = [("active", 1), ("linear", 1), ("alpha", 8), ("beta", 8), ("coarse
                ("level_frac", 8), ("probes", 5)]
 TEXEL_REF = [("valid", 1), ("border", 1), ("corner", 1), ("line", 2), ("bank", 3), ("word", 1), ("half", 1),
              ("block_texel", 4)]
-QUAD_ID = [("slot", 5), ("beat", 3), ("warp_id", 6), ("lane_mask", 4)]
+QUAD_ID = [("slot", 5), ("beat", 3), ("warp_id", 6), ("lane_mask", 4), ("desc_index", 16)]
 
 
 def pack(fields, values):
@@ -49,7 +49,8 @@ def pack_pass(p):
     texels = pack_array([pack(TEXEL_REF, t) for t in p["texel"]], 14)
     raw = pack_array(p["raw"], 128)
     word = mark
-    for value, width in ((info, 18 + 3 + 6 + 6 + 4 + 1 + 33 * LANES), (p["xlate_fault"], 1), (p["fault_va"], 48),
+    id_width = sum(width for _, width in QUAD_ID)
+    for value, width in ((info, id_width + 3 + 6 + 6 + 4 + 1 + 33 * LANES), (p["xlate_fault"], 1), (p["fault_va"], 48),
                          (texels, 14 * TEXELS), (raw, 128 * TEXELS)):
         word = (word << width) | value
     return word
@@ -107,7 +108,7 @@ class Quad:
         self.border_error = None
         self.passes = []
         self.id = {"slot": serial % 32, "beat": serial % 8, "warp_id": rng.randrange(64),
-                   "lane_mask": rng.randrange(16)}
+                   "lane_mask": rng.randrange(16), "desc_index": rng.randrange(1 << 16)}
         self.desc_entry = rng.randrange(ENTRIES)
         self.samp_entry = rng.randrange(ENTRIES)
         self.borders = borders
