@@ -12,7 +12,16 @@ module abt_cube_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       out_valid,
     input logic       out_ready,
-    input quad_face_t out_data
+    input quad_face_t out_data,
+    input logic       entry_cube,
+    input logic       long_busy,
+    input logic       take_short,
+    input logic       take_direct,
+    input logic       entry_from_diff,
+    input logic       short_busy,
+    input logic       direct_exit,
+    input logic       short_exit,
+    input logic       long_exit
 );
   localparam int unsigned DEPTH = 32;
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -64,6 +73,19 @@ module abt_cube_chk
   a_in_flight: assert property (@(posedge clk) disable iff (!rst_n)
       count <= (PTR_W + 1)'(22));
 
+  // A quad enters a shorter path only behind empty longer paths, and never a cube quad
+  a_short_behind_empty_long: assert property (@(posedge clk) disable iff (!rst_n)
+      in_fire && take_short |-> !long_busy && !entry_cube);
+
+  a_direct_behind_empty_paths: assert property (@(posedge clk) disable iff (!rst_n)
+      in_fire && take_direct |-> !long_busy && !short_busy && !entry_cube && !entry_from_diff);
+
+  a_one_path: assert property (@(posedge clk) disable iff (!rst_n)
+      !(take_short && take_direct));
+
+  a_one_exit: assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({direct_exit, short_exit, long_exit}));
+
   a_no_spurious_output: assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> count != '0);
 
@@ -113,5 +135,14 @@ bind abt_cube abt_cube_chk u_chk (
     .in_data(quad_in.data),
     .out_valid(quad_out.valid),
     .out_ready(quad_out.ready),
-    .out_data(quad_out.data)
+    .out_data(quad_out.data),
+    .entry_cube(entry_cube),
+    .long_busy(long_busy),
+    .take_short(take_short),
+    .take_direct(take_direct),
+    .entry_from_diff(entry_from_diff),
+    .short_busy(short_valid != '0),
+    .direct_exit(direct_valid),
+    .short_exit(short_valid[DIFF_READY-1]),
+    .long_exit(stage_valid[LATENCY-1])
 );

@@ -6,6 +6,10 @@ module abt_filter_chk
     input logic                   rst_n,
     input logic                   in_ready,
     input logic                   hazard,
+    input logic                   advance,
+    input logic                   corner_skip,
+    input logic                   skip_corner_free,
+    input logic                   skip_gap_empty,
     input logic                   out_valid,
     input logic                   out_ready,
     input result_t                out_data,
@@ -41,6 +45,10 @@ module abt_filter_chk
   a_in_stall: assert property (@(posedge clk) disable iff (!rst_n)
       (out_valid && !out_ready) |-> !in_ready);
 
+  // Only a pass without a corner skips, and only over empty corner stages
+  a_skip_corner_free: assert property (@(posedge clk) disable iff (!rst_n)
+      (advance && corner_skip) |-> (skip_corner_free && skip_gap_empty));
+
   // Zero data for errors and for lanes outside the mask
   a_error_zero: assert property (@(posedge clk) disable iff (!rst_n)
       (out_valid && out_data.status != STATUS_OK) |-> (out_data.data == '0));
@@ -67,6 +75,10 @@ bind abt_filter abt_filter_chk u_chk (
     .rst_n(rst_n),
     .in_ready(pass_in.ready),
     .hazard(hazard),
+    .advance(advance),
+    .corner_skip(corner_skip),
+    .skip_corner_free(corner_valid[STAGE_WEIGHT] == '0),
+    .skip_gap_empty(stage_valid[STAGE_CORNER-1:STAGE_WEIGHT+1] == '0),
     .out_valid(result_out.valid),
     .out_ready(result_out.ready),
     .out_data(result_out.data),

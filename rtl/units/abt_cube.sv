@@ -1,8 +1,10 @@
 // Cube front: gives LOD the same per-lane coordinates, derivatives and layer for every view.
 // Inputs are cleaned, then 2D and 2D-array quads take s, t, the layer from r and the
 // derivatives the op asks for, while cube lanes get their face, face coordinates and
-// face-space derivatives. Every quad takes the cube latency so that order is kept, and a
-// skid buffer behind the stalling pipeline registers the output handshake.
+// face-space derivatives. A cube quad takes the long path through the face units. Any
+// other quad leaves from stage 3 when no quad is in the long path, or from stage 1 when
+// it needs no differences and no quad is in a longer path, else it follows the long path. A skid buffer behind the stalling pipeline registers the output
+// handshake.
 module abt_cube
   import abt_pkg::*;
 (
@@ -50,6 +52,13 @@ module abt_cube
   logic                              advance;
   logic                              skid_ready;
   logic [LATENCY-1:0]                stage_valid;
+  logic [DIFF_READY-1:0]             short_valid;
+  logic                              entry_cube;
+  logic                              long_busy;
+  logic                              take_short;
+  logic                              take_direct;
+  logic                              direct_valid;
+  logic                              exit_valid;
   quad_face_t                        band [DIFF_READY];
   logic [DELAY_PTR_W-1:0]            delay_write_ptr;
   quad_face_t                        delay_out;
@@ -152,12 +161,24 @@ module abt_cube
     );
   end
 
+  // Path choice
+  // A quad takes a shorter path only while every longer path is empty. Every quad that
+  // enters a longer path later leaves after it, so order is kept.
+  assign entry_cube = (in_quad.tex.view == VIEW_CUBE) && !in_quad.req.null_quad && (in_quad.req.status == STATUS_OK);
+  assign long_busy = (stage_valid != '0);
+  assign take_direct = !entry_cube && !entry_from_diff && !long_busy && (short_valid == '0);
+  assign take_short = !entry_cube && !long_busy && !take_direct;
+
   // Stage registers; the differences join the band at stage 3
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
+      short_valid <= '0;
+      direct_valid <= 1'b0;
     end else if (advance) begin
-      stage_valid <= {stage_valid[LATENCY-2:0], quad_in.valid};
+      stage_valid <= {stage_valid[LATENCY-2:0], quad_in.valid && !take_short && !take_direct};
+      direct_valid <= quad_in.valid && take_direct;
+      short_valid <= {short_valid[DIFF_READY-2:0], quad_in.valid && take_short};
     end
   end
 
@@ -250,12 +271,18 @@ module abt_cube
     );
   end
 
-  // Exit: cube lanes take the face results, other quads leave as they came
+  // Exit: a direct or short-path quad leaves from the band, cube lanes take the face results and
+  // other long-path quads leave as they came
   assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);
+  assign exit_valid = stage_valid[LATENCY-1] || short_valid[DIFF_READY-1] || direct_valid;
 
   always_comb begin
     exit_quad = delay_out;
-    if (exit_cube) begin
+    if (direct_valid) begin
+      exit_quad = band[0];
+    end else if (short_valid[DIFF_READY-1]) begin
+      exit_quad = band[DIFF_READY-1];
+    end else if (exit_cube) begin
       for (int lane = 0; lane < LANES; lane++) begin
         exit_quad.lane[lane].s = face_s[lane];
         exit_quad.lane[lane].t = face_t[lane];
@@ -273,7 +300,7 @@ module abt_cube
   ) u_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(stage_valid[LATENCY-1]),
+      .in_valid(exit_valid),
       .in_ready(skid_ready),
       .in_data(exit_quad),
       .out_valid(quad_out.valid),

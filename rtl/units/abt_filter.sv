@@ -1,6 +1,7 @@
 // Texture filter. Every lane weights the four texels of its footprint in FP32,
 // scales the result by its level weight, adds the fine and coarse terms of a
-// probe and sums the probes of its quad. On the last pass the sum is scaled by
+// probe and sums the probes of its quad. A pass without a cube corner skips the
+// corner stages when they are empty. On the last pass the sum is scaled by
 // 1/N, rounded once to FP16 and sent to result return, and the quad's
 // descriptor and sampler entries are unpinned.
 module abt_filter
@@ -81,6 +82,7 @@ module abt_filter
   logic advance;
   logic move;
   logic hazard;
+  logic corner_skip;
 
   pass_texel_t held;
   logic held_valid;
@@ -169,6 +171,13 @@ module abt_filter
   assign advance = move && !hazard;
   assign pass_in.ready = advance;
 
+  // Corner skip
+  // A pass without a cube corner has nothing to do until the products, so it moves from
+  // the weight stage straight to the corner stage when no pass sits in between. Passes
+  // behind it are at most at the weight stage, so order is kept.
+  assign corner_skip = stage_valid[STAGE_WEIGHT] && (corner_valid[STAGE_WEIGHT] == '0)
+      && (stage_valid[STAGE_CORNER-1:STAGE_WEIGHT+1] == '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid  <= 1'b0;
@@ -176,6 +185,10 @@ module abt_filter
     end else if (advance) begin
       held_valid  <= pass_in.valid;
       stage_valid <= {stage_valid[STAGES-2:0], held_valid};
+      if (corner_skip) begin
+        stage_valid[STAGE_WEIGHT+1] <= 1'b0;
+        stage_valid[STAGE_CORNER] <= 1'b1;
+      end
     end
   end
 
@@ -201,6 +214,14 @@ module abt_filter
         tap_weight[stage] <= tap_weight[stage-1];
         corner_valid[stage] <= corner_valid[stage-1];
         corner_tap[stage] <= corner_tap[stage-1];
+      end
+      if (corner_skip) begin
+        stage_meta[STAGE_CORNER] <= stage_meta[STAGE_WEIGHT];
+        level_weight[STAGE_CORNER] <= level_weight[STAGE_WEIGHT];
+        tap_color[STAGE_CORNER] <= tap_color[STAGE_WEIGHT];
+        tap_weight[STAGE_CORNER] <= tap_weight[STAGE_WEIGHT];
+        corner_valid[STAGE_CORNER] <= corner_valid[STAGE_WEIGHT];
+        corner_tap[STAGE_CORNER] <= corner_tap[STAGE_WEIGHT];
       end
     end
   end
