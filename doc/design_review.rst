@@ -5,8 +5,7 @@ Design review
 Before any design work the plan was worked through case by case by engineers
 who had no part in it, looking for faults they could show with a concrete
 case. Each fault below was fixed in the plan before the RTL was written. The
-last column names the test that covers the row. None of these tests exists
-yet, so each is marked "not yet written" until it lands.
+last column names the test that covers the row, as ``make test`` prints it.
 
 .. list-table:: Faults found in the plan
    :header-rows: 1
@@ -51,16 +50,15 @@ yet, so each is marked "not yet written" until it lands.
        one set and thrashed at about 0.23 quads per clock.
      - medium
      - The set is a hash of the line's full virtual address.
-     - bilinear throughput run over 16 small textures at equal coordinates
-       (not yet written)
+     - ``top:test_perf:test_bilinear_throughput_16_textures``, which reports
+       its figure against the 0.9 target without asserting it
    * - DR-5
      - With 8-way sets and a busy fill channel, about 113 locked lines over 32
        sets left some set fully locked about every 86 cycles, holding the R
        channel at 76% to 81%.
      - high
      - Each tag bank has 4 sets of 16 ways.
-     - AXI utilisation run on the minified trilinear workload (not yet
-       written)
+     - ``top:test_perf:test_axi_read_utilisation``
    * - DR-6
      - A power-of-two probe count missed the Vulkan equations. At an
        anisotropy of 3, rounding up gave 153.0 instead of 127.5 (25 codes
@@ -142,48 +140,69 @@ a rule in the interface specification.
 
 .. list-table:: Cases from the second reading
    :header-rows: 1
-   :widths: 6 40 54
+   :widths: 6 30 8 32 24
 
    * - Id
      - Failing case
+     - Severity
      - Rule now in the specification
+     - Covered by
    * - DR-13
      - Two warp slots with the same shader warp id could be reordered when the
        older one parks after a fault, so the shader would see the younger
        warp's results first.
+     - high
      - No beat of a warp slot is issued while an older slot that has not
        returned its beat 7 holds the same warp id.
+     - top:test_ordering:test_same_warp_id_across_park
    * - DR-14
      - On a bad line state the refetch used the slot's recorded physical
        address, which could still belong to the line that held the slot
        before, so another line's data was fetched.
+     - high
      - A slot's recorded address is invalid from allocation until its fill's
        AR issues. The data store waits until no fill owns the slot, and when
        the address is invalid it refetches through the normal miss path with
        a translation.
+     - top:test_parity:test_state_parity_reused_slot,
+       top:test_model_cases:test_stale_slot_address_refetch
    * - DR-15
      - Reference counts and the slot and address fields of miss entries had no
        protection, so one flipped bit could evict a line in use or write a
        fill into the wrong slot.
+     - high
      - Both carry SECDED. An uncorrectable count locks the line until a texel
        cache invalidate. An uncorrectable miss entry drops its fill, and the
        line's quads return DATA_ERROR. Both count META_ERROR.
+     - top:test_parity:test_reference_count_errors,
+       top:test_parity:test_miss_entry_double_bit
    * - DR-16
      - A payload error in a FIFO entry that was not the last of its quad lost
        the quad's end, so the quad returned no result or two.
+     - high
      - The side array carries the end-of-pass and end-of-quad marks. The error
        is held until the end-of-quad entry, and exactly one DATA_ERROR result
        is sent.
+     - top:test_parity:test_fifo_payload_first_pass,
+       top:test_parity:test_fifo_payload_last_pass,
+       top:test_model_cases:test_fifo_payload_error_end_of_quad
    * - DR-17
      - LOD, level and probe count were taken per quad, so lanes of a cube quad
        on different faces, or of a quad with per-lane gradients, filtered at
        the wrong level.
+     - high
      - Level, fraction, N and the major axis are per lane. A quad runs the
        largest N of its lanes, and each lane takes part only in its own
        probes and levels.
+     - top:test_random:test_random_anisotropic, unit:lod
    * - DR-18
      - The 600-cycle budget assumed an isolated warp. With all 32 slots full,
        the affected warp also waits for the warps ahead of it.
+     - medium
      - The limit is checked from acceptance of beat 0 to the last result for
        isolated warps. With all slots full, the time from detection to the
-       warp's last result is reported and not checked.
+       warp's last result is reported and not checked. The starting point is
+       an open question for the customer.
+     - top:test_ecc:test_data_double_bit_fill and
+       top:test_ecc_rate:test_data_error_rate, both failing and listed as
+       known issues (605 and 612 cycles)
