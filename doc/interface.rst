@@ -329,11 +329,13 @@ ARQOS are not ports of the block and are tied by the integrator.
      - line refetch after an uncorrectable error, at most one outstanding
    * - 0x81 to 0xBF
      - never used
-   * - 0xC0
-     - descriptor fetch, at most one outstanding
-   * - 0xC1
-     - sampler fetch, at most one outstanding
-   * - 0xC2 to 0xFF
+   * - 0xC0 to 0xC3
+     - descriptor fetch k (0 to 3) at 0xC0 + k, at most one per ID
+   * - 0xC4 to 0xC7
+     - never used
+   * - 0xC8 to 0xCB
+     - sampler fetch k (0 to 3) at 0xC8 + k, at most one per ID
+   * - 0xCC to 0xFF
      - never used
 
 A line fill or refetch reads one 128-byte line with an ``araddr`` aligned to
@@ -347,6 +349,13 @@ takes the sampler from bits ``[128 * index[1:0] +: 128]``. Descriptor and
 sampler tables are at physical addresses and are not translated. Texture
 addresses are 48-bit virtual addresses and are translated through the MMU port.
 
+Up to four descriptor fetches and four sampler fetches are outstanding at a
+time. The descriptor cache starts them for the oldest waiting quad and for the
+quads queued behind it, so that their latencies overlap. A quad that waits for
+its descriptor also fetches its sampler, unless its descriptor entry has
+already failed. Such a sampler is kept in the cache, and a bus error on its
+fetch is counted even when no quad reports it.
+
 The slave may return bursts of different IDs in any order and may interleave
 their beats. Beats of one burst arrive in order, as AXI requires. The TMU counts
 the beats of each burst itself, and ``m_axi_rlast`` is only checked by an
@@ -356,8 +365,9 @@ or sampler fetch fails that fetch. Data from a beat with an error response is
 never used. An R beat whose ID has no burst outstanding is a protocol violation.
 
 When more than one request is ready in a cycle, AR issues them in this
-priority: the refetch, then a descriptor fetch, then a sampler fetch, then line
-fills. The order among line fills is free.
+priority: the refetch, then a descriptor or sampler fetch, then line fills.
+Descriptor fetches are presented before sampler fetches that are not yet
+presented. The order among line fills is free.
 
 MMU port
 ========
@@ -1569,6 +1579,11 @@ Wherever requests meet on one address or resource, the outcome is:
        no walk.
    * - two quads on one descriptor or sampler
      - One fetch. The quads behind it wait in order.
+   * - fetches for different descriptors or samplers
+     - They overlap, and their entries fill in the order in which their data
+       returns. An entry that is being fetched is never replaced. Quads leave
+       the descriptor cache in order, and an error found by a fetch is
+       reported with the quad that uses the entry.
    * - a refetch and new traffic
      - The refetch goes first on the AR channel. The data store waits at the
        failing entry, the tag stage keeps tagging until the footprint FIFO is
@@ -1792,6 +1807,13 @@ allocated until both beats of its burst have returned, so its ARID is not
 reused early, and their data is discarded. The line becomes ERROR with the data
 flag, and every quad that uses it returns DATA_ERROR.
 
+A fill entry reads the word that holds its line VA only when it requests its
+walk and when it closes, while its AR and its R beats take the slot from a
+second SECDED word, so an error that reaches the line VA word after the walk
+request changes nothing for a fill that completes. The refetch entry also keeps
+its slot twice, so when its own word is uncorrectable it still closes the line
+with the data flag, once no fill owns the slot.
+
 Footprint FIFO and side array
 -----------------------------
 
@@ -1853,18 +1875,35 @@ target says otherwise:
        textures of 16x16 texels sampled at equal coordinates.
    * - AXI read-data utilisation
      - R channel busy at least 85% of cycles
-     - 2,000 warps of SAMPLE on a 4096x4096 RGBA8 texture with a full mip
-       chain, MIP_LINEAR, linear filters and max_aniso 1. Quads are in raster
-       order, 256 quads to a row, with a pixel step of ``2^1.5`` texels of
-       level 0 on both axes, so every lane blends levels 1 and 2 at fraction
-       128. Busy cycles are those with ``m_axi_rvalid`` and ``m_axi_rready``
-       both high, counted from the first R beat to the last.
+     - 500 warps of SAMPLE on a 4096x4096 RGBA8 texture with a full mip
+       chain, MIP_LINEAR, linear filters, WRAP and max_aniso 1. Every quad has
+       a pixel step of ``2^3.5`` texels of level 0 on both axes, so every lane
+       blends levels 3 and 4 at fraction 128. The quads sweep the texture in
+       raster order on a grid of 256 by 128 texels of level 0, 16 quads to a
+       row and 512 to a sweep, and each quad is placed at a random offset from
+       its grid point, 16 to 144 texels across and 16 to 80 down. Busy cycles
+       are those with ``m_axi_rvalid`` and ``m_axi_rready`` both high, counted
+       from 2,048 cycles after the first R beat to the acceptance of the last
+       request beat, which leaves out the warm-up and the drain.
    * - Filtering accuracy
      - one code for UNORM8 channels, 2 ULP for FP16 channels
      - See below.
    * - ECC recovery
      - zero wrong results, each affected warp done within 600 cycles
      - See below.
+
+The trilinear workload is bound by line fills. The lanes of a quad are
+``2^0.5`` texels apart on level 3 and ``2^-0.5`` on level 4, and the grid keeps
+the footprints of different quads out of each other's lines on both levels. A
+line comes back only in the next sweep, after about 2,000 other fills, which
+is far more than the 256 lines of the cache. With the offsets uniform over whole tiles, a quad
+needs ``(1 + 2.41 / 8) * (1 + 2.41 / 4) = 2.09`` lines of level 3 and
+``(1 + 1.71 / 8) * (1 + 1.71 / 4) = 1.73`` lines of level 4, which is 3.82
+fills or 7.64 R beats per quad. At the full rate of two passes per quad and one
+pass per cycle the quads would need 3.8 R beats per cycle, so the R channel is
+the bottleneck. At 85% busy the block runs 0.11 quads per clock and, with a
+fill taking 257 cycles from AR to its last beat, keeps about 110 line fills
+outstanding.
 
 Accuracy is a bound on the model's arithmetic against the float64 equations,
 and the RTL must match the model bit for bit on every result. The float64 path

@@ -48,7 +48,7 @@ package abt_pkg;
 
   localparam logic [AXI_ID_W-1:0] ARID_REFETCH = 8'h80;
   localparam logic [AXI_ID_W-1:0] ARID_DESC = 8'hC0;
-  localparam logic [AXI_ID_W-1:0] ARID_SAMP = 8'hC1;
+  localparam logic [AXI_ID_W-1:0] ARID_SAMP = 8'hC8;
 
   localparam int unsigned WALKS = 8;
   localparam int unsigned WALK_ID_W = 3;

@@ -26,6 +26,7 @@ rtl/units/abt_fe_reqram.sv
 rtl/units/abt_fe.sv
 rtl/units/abt_dsc_level.sv
 rtl/units/abt_dsc_fill.sv
+rtl/units/abt_dsc_fetch.sv
 rtl/units/abt_dsc.sv
 rtl/units/abt_cube_fadd.sv
 rtl/units/abt_cube_layer.sv

@@ -9,7 +9,9 @@ rtl/chk/abt_data_chk.sv
 rtl/chk/abt_cube_chk.sv
 rtl/chk/abt_lod_chk.sv
 rtl/chk/abt_miss_chk.sv
+rtl/chk/abt_miss_refetch_chk.sv
 rtl/chk/abt_utlb_chk.sv
 rtl/chk/abt_dsc_chk.sv
+rtl/chk/abt_dsc_fetch_chk.sv
 rtl/chk/abt_decode_chk.sv
 rtl/chk/abt_filter_chk.sv

@@ -1,6 +1,7 @@
 // Assertions for the descriptor and sampler cache
 module abt_dsc_chk
   import abt_pkg::*;
+  import abt_dsc_pkg::*;
 (
     input logic                               clk,
     input logic                               rst_n,
@@ -24,8 +25,12 @@ module abt_dsc_chk
     input logic [DSC_ENTRIES-1:0][8:0]        samp_pins,
     input logic [DSC_ENTRIES-1:0]             desc_pin_up,
     input logic [DSC_ENTRIES-1:0]             samp_pin_up,
-    input logic                               fetch_start,
-    input logic                               need_desc,
+    input logic                               desc_start,
+    input logic                               samp_start,
+    input logic [DSC_ENTRIES-1:0]             desc_filling,
+    input logic [DSC_ENTRIES-1:0]             samp_filling,
+    input logic [DSC_ENTRIES-1:0]             desc_valid,
+    input logic [DSC_ENTRIES-1:0]             samp_valid,
     input logic [DSC_ENTRY_W-1:0]             desc_victim,
     input logic [DSC_ENTRY_W-1:0]             samp_victim,
     input logic                               look_go,
@@ -46,7 +51,8 @@ module abt_dsc_chk
   // Fetch shape
   a_ar_shape: assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid |-> (ar_len == 8'd0 && ar_addr[5:0] == '0
-                    && (ar_id == ARID_DESC || ar_id == ARID_SAMP)));
+                    && ((ar_id & ~((ARID_SAMP_FIRST ^ ARID_DESC_FIRST)
+                                   | AXI_ID_W'(DSC_FETCHES - 1))) == ARID_DESC_FIRST)));
 
   // Quads that fail leave as null DESC_ERROR quads
   a_error_null: assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,9 +81,13 @@ module abt_dsc_chk
 
   // A victim is never pinned, and fills never collide with lookups
   a_victim_desc: assert property (@(posedge clk) disable iff (!rst_n)
-      (fetch_start && need_desc) |-> (desc_pins[desc_victim] == '0));
+      desc_start |-> (desc_pins[desc_victim] == '0 && !desc_filling[desc_victim]));
   a_victim_samp: assert property (@(posedge clk) disable iff (!rst_n)
-      (fetch_start && !need_desc) |-> (samp_pins[samp_victim] == '0));
+      samp_start |-> (samp_pins[samp_victim] == '0 && !samp_filling[samp_victim]));
+  a_filling_desc: assert property (@(posedge clk) disable iff (!rst_n)
+      (desc_filling & desc_valid) == '0);
+  a_filling_samp: assert property (@(posedge clk) disable iff (!rst_n)
+      (samp_filling & samp_valid) == '0);
   a_fill_alone: assert property (@(posedge clk) disable iff (!rst_n)
       !(look_go && (ram_write_desc || ram_write_samp)));
   a_in_ready: assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,8 +118,12 @@ bind abt_dsc abt_dsc_chk u_chk (
     .samp_pins(samp_pins),
     .desc_pin_up(desc_pin_up),
     .samp_pin_up(samp_pin_up),
-    .fetch_start(fetch_start),
-    .need_desc(need_desc),
+    .desc_start(desc_start),
+    .samp_start(samp_start),
+    .desc_filling(desc_filling),
+    .samp_filling(samp_filling),
+    .desc_valid(desc_valid),
+    .samp_valid(samp_valid),
     .desc_victim(desc_victim),
     .samp_victim(samp_victim),
     .look_go(look_go),

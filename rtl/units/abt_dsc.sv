@@ -1,8 +1,9 @@
 // Descriptor and sampler cache. A quad looks up its descriptor and sampler tags
 // in parallel, reads the payload RAMs of both hits, and leaves a cycle later with
-// its texture and sampler state. A miss stops the quad while one fetch fills the
-// entry (the descriptor with its level table, then the sampler), and a quad that
-// fails a check goes on as a null DESC_ERROR quad with a fault record.
+// its texture and sampler state. Quads wait in order in a short queue, and the
+// quad offered at the input already starts the fetches of its missing entries,
+// so the misses of several quads are in flight while the oldest one waits. A
+// quad that fails a check goes on as a null DESC_ERROR quad with a fault record.
 module abt_dsc
   import abt_pkg::*;
   import abt_dsc_pkg::*;
@@ -49,6 +50,28 @@ module abt_dsc
   entry_state_e samp_state[DSC_ENTRIES];
   logic [DSC_ENTRIES-1:0][PIN_W-1:0] samp_pins;
 
+  // Input queue and early fetches
+  logic queue_valid;
+  logic queue_pop;
+  logic queue_room;
+  quad_req_t queue_quad;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy is not needed, the ready flags are enough
+  logic [$clog2(DSC_LOOKAHEAD+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DESC_INDEX_W-1:0] probe_desc_index;
+  logic [SAMP_INDEX_W-1:0] probe_samp_index;
+  logic probe_usable;
+  logic [DSC_ENTRIES-1:0] probe_desc_hit_vec;
+  logic [DSC_ENTRIES-1:0] probe_samp_hit_vec;
+  logic [DSC_ENTRIES-1:0] probe_desc_wait_vec;
+  logic [DSC_ENTRIES-1:0] probe_samp_wait_vec;
+  logic probe_desc_failed;
+  logic probe_want_desc;
+  logic probe_want_samp;
+  logic [PA_W-1:SAMP_BYTES_LOG2] probe_desc_pa;
+  logic [PA_W-1:SAMP_BYTES_LOG2] probe_samp_pa;
+
   // Lookup
   logic look_valid;
   quad_req_t look_quad;
@@ -60,9 +83,12 @@ module abt_dsc
   logic samp_hit;
   logic [DSC_ENTRY_W-1:0] desc_hit_entry;
   logic [DSC_ENTRY_W-1:0] samp_hit_entry;
+  logic [DSC_ENTRIES-1:0] desc_wait_vec;
+  logic [DSC_ENTRIES-1:0] samp_wait_vec;
   logic [PA_W-1:0] desc_pa;
   logic [PA_W-1:0] samp_pa;
-  logic need_desc;
+  logic look_want_desc;
+  logic look_want_samp;
 
   // Read stage
   logic read_valid;
@@ -93,17 +119,26 @@ module abt_dsc
   samp_state_t samp_word;
 
   // Fill
-  logic fetch_idle;
-  logic fetch_start;
+  logic [DSC_ENTRIES-1:0] desc_filling;
+  logic [DSC_ENTRIES-1:0] samp_filling;
+  logic desc_fetch_free;
+  logic samp_fetch_free;
+  logic desc_start;
+  logic samp_start;
+  logic [DESC_INDEX_W-1:0] desc_start_index;
+  logic [SAMP_INDEX_W-1:0] samp_start_index;
+  logic [PA_W-1:SAMP_BYTES_LOG2] desc_start_pa;
+  logic [PA_W-1:SAMP_BYTES_LOG2] samp_start_pa;
   logic fetch_done;
   logic fetch_samp;
-  logic [DESC_INDEX_W-1:0] fetch_index;
   logic [DSC_ENTRY_W-1:0] fetch_entry;
   entry_state_e fetch_result;
   logic fetch_keep;
   logic fetch_write_allowed;
   logic [63:0] fill_border;
   logic bus_error;
+  logic [DSC_ENTRIES-1:0] desc_taken;
+  logic [DSC_ENTRIES-1:0] samp_taken;
   logic [DSC_ENTRIES-1:0] desc_unpinned;
   logic [DSC_ENTRIES-1:0] samp_unpinned;
   logic [DSC_ENTRY_W-1:0] desc_victim;
@@ -165,9 +200,56 @@ module abt_dsc
     return first_set(rotated) + rotor;
   endfunction
 
+  // Input queue; quads leave it in order through the lookup
+  abt_fifo #(
+      .payload_t(quad_req_t),
+      .DEPTH(DSC_LOOKAHEAD)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(quad_in.valid),
+      .in_ready(queue_room),
+      .in_data(quad_in.data),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data(queue_quad),
+      .count(queue_count)
+  );
+
+  assign quad_in.ready = quad_in.valid && queue_room;
+
+  // Early fetches for the quad at the input. It is looked at in every cycle it
+  // is offered, and a started fetch leaves a filling entry that the next look
+  // matches, so a fetch is never started twice.
+  assign probe_desc_index = quad_in.data.desc_index;
+  assign probe_samp_index = quad_in.data.samp_index;
+  assign probe_desc_pa = ctrl.cfg.desc_base[PA_W-1:SAMP_BYTES_LOG2]
+                         + ((PA_W - SAMP_BYTES_LOG2)'(probe_desc_index) << (DESC_BYTES_LOG2 - SAMP_BYTES_LOG2));
+  assign probe_samp_pa = ctrl.cfg.samp_base[PA_W-1:SAMP_BYTES_LOG2]
+                         + (PA_W - SAMP_BYTES_LOG2)'(probe_samp_index);
+
+  always_comb begin
+    for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
+      probe_desc_hit_vec[entry] = desc_valid[entry] && (desc_tag[entry] == probe_desc_index);
+      probe_samp_hit_vec[entry] = samp_valid[entry] && (samp_tag[entry] == probe_samp_index);
+      probe_desc_wait_vec[entry] = desc_filling[entry] && (desc_tag[entry] == probe_desc_index);
+      probe_samp_wait_vec[entry] = samp_filling[entry] && (samp_tag[entry] == probe_samp_index);
+    end
+  end
+
+  assign probe_usable = quad_in.valid && !quad_in.data.null_quad && (quad_in.data.id.lane_mask != '0)
+                        && (quad_in.data.op <= OP_LAST_DEFINED)
+                        && ({1'b0, probe_desc_index} < ctrl.cfg.desc_count)
+                        && ({1'b0, probe_samp_index} < ctrl.cfg.samp_count);
+  assign probe_desc_failed = |probe_desc_hit_vec
+                             && (desc_state[first_set(probe_desc_hit_vec)] != ENTRY_GOOD);
+  assign probe_want_desc = probe_usable && !(|probe_desc_hit_vec) && !(|probe_desc_wait_vec);
+  assign probe_want_samp = probe_usable && !probe_desc_failed && !(|probe_samp_hit_vec)
+                           && !(|probe_samp_wait_vec);
+
   // Tag compare
-  assign look_valid = read_retry || quad_in.valid;
-  assign look_quad = read_retry ? read.quad : quad_in.data;
+  assign look_valid = read_retry || queue_valid;
+  assign look_quad = read_retry ? read.quad : queue_quad;
   assign desc_pa = ctrl.cfg.desc_base + (PA_W'(look_quad.desc_index) << DESC_BYTES_LOG2);
   assign samp_pa = ctrl.cfg.samp_base + (PA_W'(look_quad.samp_index) << SAMP_BYTES_LOG2);
 
@@ -175,6 +257,8 @@ module abt_dsc
     for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
       desc_hit_vec[entry] = desc_valid[entry] && (desc_tag[entry] == look_quad.desc_index);
       samp_hit_vec[entry] = samp_valid[entry] && (samp_tag[entry] == look_quad.samp_index);
+      desc_wait_vec[entry] = desc_filling[entry] && (desc_tag[entry] == look_quad.desc_index);
+      samp_wait_vec[entry] = samp_filling[entry] && (samp_tag[entry] == look_quad.samp_index);
     end
   end
 
@@ -183,7 +267,10 @@ module abt_dsc
   assign desc_hit_entry = first_set(desc_hit_vec);
   assign samp_hit_entry = first_set(samp_hit_vec);
 
-  // Checks in priority order: op, indices, descriptor, sampler
+  // Checks in priority order: op, indices, descriptor, sampler. A quad waiting
+  // for its descriptor also fetches its sampler, unless the descriptor has failed.
+  // A quad with a failed descriptor still waits for a fetch of its sampler, so
+  // that no fetch is outstanding once every quad has left.
   always_comb begin
     look.quad = look_quad;
     look.kind = LOOK_HIT;
@@ -191,7 +278,8 @@ module abt_dsc
     look.samp_entry = samp_hit_entry;
     look.fault_kind = FAULT_DESC_INVALID;
     look.fault_address = '0;
-    need_desc = 1'b0;
+    look_want_desc = 1'b0;
+    look_want_samp = 1'b0;
     if (look_quad.null_quad || look_quad.id.lane_mask == '0) begin
       look.kind = LOOK_PASS;
       look.quad.null_quad = 1'b1;
@@ -207,7 +295,10 @@ module abt_dsc
       look.fault_address = VA_W'(look_quad.samp_index);
     end else if (!desc_hit) begin
       look.kind = LOOK_FETCH;
-      need_desc = 1'b1;
+      look_want_desc = look_valid && !(|desc_wait_vec);
+      look_want_samp = look_valid && !samp_hit && !(|samp_wait_vec);
+    end else if (desc_state[desc_hit_entry] != ENTRY_GOOD && (|samp_wait_vec)) begin
+      look.kind = LOOK_FETCH;
     end else if (desc_state[desc_hit_entry] != ENTRY_GOOD) begin
       look.kind = LOOK_ERROR;
       look.fault_kind = (desc_state[desc_hit_entry] == ENTRY_BUS) ? FAULT_DESC_BUS
@@ -215,6 +306,7 @@ module abt_dsc
       look.fault_address = VA_W'(desc_pa);
     end else if (!samp_hit) begin
       look.kind = LOOK_FETCH;
+      look_want_samp = look_valid && !(|samp_wait_vec);
     end else if (samp_state[samp_hit_entry] != ENTRY_GOOD) begin
       look.kind = LOOK_ERROR;
       look.fault_kind = FAULT_SAMP_INVALID;
@@ -229,7 +321,7 @@ module abt_dsc
   assign read_free = !read_valid || read_move || read_retry;
   assign look_go = look_valid && (look.kind != LOOK_FETCH) && read_free && !parity_bad
                    && !ram_write_desc && !ram_write_samp;
-  assign quad_in.ready = look_go && !read_retry;
+  assign queue_pop = look_go && !read_retry;
 
   // Read stage
   assign desc_word = desc_word_t'(desc_rdata[DESC_RAM_W-2:0]);
@@ -405,11 +497,23 @@ module abt_dsc
       .rdata(samp_rdata)
   );
 
-  // Victims: unpinned entries, invalid ones first
+  // Victims: unpinned entries that are not filling, invalid ones first. The
+  // entries of the quad in the lookup are kept too, because they may be pinned
+  // at the same edge or be needed once its other entry has filled.
   always_comb begin
+    desc_taken = '0;
+    samp_taken = '0;
+    if (look_valid) begin
+      desc_taken = desc_hit_vec;
+      samp_taken = samp_hit_vec;
+    end
+    if (look_go) begin
+      desc_taken[look_pin_desc] = 1'b1;
+      samp_taken[look_pin_samp] = 1'b1;
+    end
     for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
-      desc_unpinned[entry] = (desc_pins[entry] == '0);
-      samp_unpinned[entry] = (samp_pins[entry] == '0);
+      desc_unpinned[entry] = (desc_pins[entry] == '0) && !desc_filling[entry] && !desc_taken[entry];
+      samp_unpinned[entry] = (samp_pins[entry] == '0) && !samp_filling[entry] && !samp_taken[entry];
     end
   end
 
@@ -428,30 +532,37 @@ module abt_dsc
     end
   end
 
-  // Fill sequencer: one descriptor or sampler fetch at a time
-  assign fetch_start = fetch_idle && look_valid && (look.kind == LOOK_FETCH)
-                       && (need_desc ? desc_victim_found : samp_victim_found);
+  // Fetch starts, one per cache and cycle; the quad in the lookup goes first
+  assign desc_start = (look_want_desc || probe_want_desc) && desc_fetch_free && desc_victim_found;
+  assign samp_start = (look_want_samp || probe_want_samp) && samp_fetch_free && samp_victim_found;
+  assign desc_start_index = look_want_desc ? look_quad.desc_index : probe_desc_index;
+  assign samp_start_index = look_want_samp ? look_quad.samp_index : probe_samp_index;
+  assign desc_start_pa = look_want_desc ? desc_pa[PA_W-1:SAMP_BYTES_LOG2]
+                                        : probe_desc_pa;
+  assign samp_start_pa = look_want_samp ? samp_pa[PA_W-1:SAMP_BYTES_LOG2]
+                                        : probe_samp_pa;
 
   // The RAM write waits until the read stage no longer holds RAM output
   assign fetch_write_allowed = !(read_valid && !read_retry && read.kind == LOOK_HIT);
   assign ram_write_desc = fetch_done && !fetch_samp && (fetch_result == ENTRY_GOOD);
   assign ram_write_samp = fetch_done && fetch_samp && (fetch_result == ENTRY_GOOD);
 
-  abt_dsc_fill u_fill (
+  abt_dsc_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
-      .start(fetch_start),
-      .start_samp(!need_desc),
-      .start_index(need_desc ? look_quad.desc_index : DESC_INDEX_W'(look_quad.samp_index)),
-      .start_entry(need_desc ? desc_victim : samp_victim),
-      .start_pa(need_desc ? desc_pa[PA_W-1:SAMP_BYTES_LOG2] : samp_pa[PA_W-1:SAMP_BYTES_LOG2]),
+      .desc_start(desc_start),
+      .desc_start_entry(desc_victim),
+      .desc_start_pa(desc_start_pa),
+      .samp_start(samp_start),
+      .samp_start_entry(samp_victim),
+      .samp_start_pa(samp_start_pa),
+      .desc_free(desc_fetch_free),
+      .samp_free(samp_fetch_free),
       .axi(axi),
       .write_allowed(fetch_write_allowed),
       .inval(ctrl.desc_inval_go),
-      .idle(fetch_idle),
       .done(fetch_done),
       .fill_samp(fetch_samp),
-      .fill_index(fetch_index),
       .fill_entry(fetch_entry),
       .fill_result(fetch_result),
       .fill_keep(fetch_keep),
@@ -478,29 +589,35 @@ module abt_dsc
     end
   end
 
-  // Tags and entry states
+  // Tags and entry states; a started fetch takes its entry at once, so later
+  // lookups of the same index wait for it instead of fetching again
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc_valid <= '0;
       samp_valid <= '0;
+      desc_filling <= '0;
+      samp_filling <= '0;
       desc_rotor <= '0;
       samp_rotor <= '0;
     end else begin
-      if (fetch_start) begin
-        if (need_desc) begin
-          desc_valid[desc_victim] <= 1'b0;
-          desc_rotor <= desc_victim + DSC_ENTRY_W'(1);
+      if (fetch_done) begin
+        if (fetch_samp) begin
+          samp_filling[fetch_entry] <= 1'b0;
+          samp_valid[fetch_entry] <= fetch_keep;
         end else begin
-          samp_valid[samp_victim] <= 1'b0;
-          samp_rotor <= samp_victim + DSC_ENTRY_W'(1);
+          desc_filling[fetch_entry] <= 1'b0;
+          desc_valid[fetch_entry] <= fetch_keep;
         end
       end
-      if (fetch_done && fetch_keep) begin
-        if (fetch_samp) begin
-          samp_valid[fetch_entry] <= 1'b1;
-        end else begin
-          desc_valid[fetch_entry] <= 1'b1;
-        end
+      if (desc_start) begin
+        desc_valid[desc_victim] <= 1'b0;
+        desc_filling[desc_victim] <= 1'b1;
+        desc_rotor <= desc_victim + DSC_ENTRY_W'(1);
+      end
+      if (samp_start) begin
+        samp_valid[samp_victim] <= 1'b0;
+        samp_filling[samp_victim] <= 1'b1;
+        samp_rotor <= samp_victim + DSC_ENTRY_W'(1);
       end
       if (parity_bad) begin
         if (desc_parity_bad) begin
@@ -521,12 +638,16 @@ module abt_dsc
   end
 
   always_ff @(posedge clk) begin
+    if (desc_start) begin
+      desc_tag[desc_victim] <= desc_start_index;
+    end
+    if (samp_start) begin
+      samp_tag[samp_victim] <= samp_start_index;
+    end
     if (fetch_done) begin
       if (fetch_samp) begin
-        samp_tag[fetch_entry]   <= SAMP_INDEX_W'(fetch_index);
         samp_state[fetch_entry] <= fetch_result;
       end else begin
-        desc_tag[fetch_entry]   <= fetch_index;
         desc_state[fetch_entry] <= fetch_result;
       end
     end

@@ -1,54 +1,39 @@
-// Fill sequencer of the descriptor cache. It reads the 64-byte block that holds
-// one descriptor or sampler, validates it, builds the level table of a good
-// descriptor and then offers the entry for writing, one fetch at a time.
+// Fill sequencer of the descriptor cache. It takes one returned descriptor or
+// sampler at a time, validates it, builds the level table of a good descriptor
+// and then offers the entry for writing.
 module abt_dsc_fill
   import abt_pkg::*;
   import abt_dsc_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         start,
-    input  logic                                         start_samp,
-    input  logic                [      DESC_INDEX_W-1:0] start_index,
-    input  logic                [       DSC_ENTRY_W-1:0] start_entry,
-    input  logic                [PA_W-1:SAMP_BYTES_LOG2] start_pa,
-           abt_axi_rd_if.client                          axi,
-    input  logic                                         write_allowed,
-    input  logic                                         inval,
-    output logic                                         idle,
-    output logic                                         done,
-    output logic                                         fill_samp,
-    output logic                [      DESC_INDEX_W-1:0] fill_index,
-    output logic                [       DSC_ENTRY_W-1:0] fill_entry,
-    output entry_state_e                                 fill_result,
-    output logic                                         fill_keep,
-    output logic                [        DESC_RAM_W-1:0] desc_wdata,
-    output logic                [       LEVEL_RAM_W-1:0] level_wdata,
-    output logic                [        SAMP_RAM_W-1:0] samp_wdata,
-    output logic                [                  63:0] fill_border,
-    output logic                                         bus_error
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    beat_valid,
+    output logic                    beat_ready,
+    input  fetch_beat_t             beat,
+    input  logic                    write_allowed,
+    output logic                    done,
+    output logic                    fill_samp,
+    output logic [     FETCH_W-1:0] fill_slot,
+    output entry_state_e            fill_result,
+    output logic [  DESC_RAM_W-1:0] desc_wdata,
+    output logic [ LEVEL_RAM_W-1:0] level_wdata,
+    output logic [  SAMP_RAM_W-1:0] samp_wdata,
+    output logic [            63:0] fill_border,
+    output logic                    bus_error
 );
 
-  localparam int unsigned DESC_BITS = 256;
   localparam int unsigned SAMP_BITS = 128;
 
-  typedef enum logic [2:0] {
-    FETCH_IDLE   = 3'd0,
-    FETCH_AR     = 3'd1,
-    FETCH_R      = 3'd2,
-    FETCH_LEVELS = 3'd3,
-    FETCH_WRITE  = 3'd4
+  typedef enum logic [1:0] {
+    FETCH_IDLE   = 2'd0,
+    FETCH_LEVELS = 2'd1,
+    FETCH_WRITE  = 2'd2
   } fetch_e;
 
   fetch_e                                                fetch;
-  logic        [PA_W-1:SAMP_BYTES_LOG2]                  fetch_pa;
-  logic                                                  discard;
-  logic        [          AXI_ID_W-1:0]                  fetch_id;
   logic                                                  beat_taken;
-  logic                                                  beat_good;
   desc_t                                                 beat_desc;
   samp_t                                                 beat_samp;
-  logic        [                   1:0]                  samp_part;
   desc_word_t                                            fill_desc;
   samp_state_t                                           fill_samp_state;
   logic                                                  level_start;
@@ -94,44 +79,22 @@ module abt_dsc_fill
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Beat selection and checks
-  assign fetch_id = fill_samp ? ARID_SAMP : ARID_DESC;
-  assign beat_good = (axi.r_resp == RESP_OKAY) || (axi.r_resp == RESP_EXOKAY);
-  assign beat_taken = (fetch == FETCH_R) && axi.r_valid && (axi.r_id == fetch_id);
-  assign beat_desc = desc_t'(axi.r_data[DESC_BITS*fetch_pa[DESC_BYTES_LOG2]+:DESC_BITS]);
-  assign samp_part = fetch_pa[DESC_BYTES_LOG2:SAMP_BYTES_LOG2];
-  assign beat_samp = samp_t'(axi.r_data[SAMP_BITS*samp_part+:SAMP_BITS]);
-  assign level_start = beat_taken && !fill_samp && beat_good && desc_ok(beat_desc);
-  assign bus_error = beat_taken && !beat_good;
-
-  assign axi.ar_valid = (fetch == FETCH_AR);
-  assign axi.ar_id = fetch_id;
-  assign axi.ar_addr = {fetch_pa[PA_W-1:BLOCK_LOG2], BLOCK_LOG2'(0)};
-  assign axi.ar_len = 8'd0;
-
-  assign idle = (fetch == FETCH_IDLE);
+  // Beat checks
+  assign beat_ready = (fetch == FETCH_IDLE);
+  assign beat_taken = beat_valid && beat_ready;
+  assign beat_desc = desc_t'(beat.data);
+  assign beat_samp = samp_t'(beat.data[SAMP_BITS-1:0]);
+  assign level_start = beat_taken && !beat.samp && beat.good && desc_ok(beat_desc);
+  assign bus_error = beat_taken && !beat.good;
   assign done = (fetch == FETCH_WRITE) && write_allowed;
-  assign fill_keep = !discard && !inval;
 
-  // Sequencer; an invalidate during a fetch drops its result
+  // Sequencer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch   <= FETCH_IDLE;
-      discard <= 1'b0;
+      fetch <= FETCH_IDLE;
     end else begin
       case (fetch)
         FETCH_IDLE: begin
-          discard <= 1'b0;
-          if (start) begin
-            fetch <= FETCH_AR;
-          end
-        end
-        FETCH_AR: begin
-          if (axi.ar_ready) begin
-            fetch <= FETCH_R;
-          end
-        end
-        FETCH_R: begin
           if (beat_taken) begin
             fetch <= level_start ? FETCH_LEVELS : FETCH_WRITE;
           end
@@ -147,20 +110,13 @@ module abt_dsc_fill
           end
         end
       endcase
-      if (inval && fetch != FETCH_IDLE) begin
-        discard <= 1'b1;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start && idle) begin
-      fill_samp  <= start_samp;
-      fill_index <= start_index;
-      fill_entry <= start_entry;
-      fetch_pa   <= start_pa;
-    end
     if (beat_taken) begin
+      fill_samp <= beat.samp;
+      fill_slot <= beat.slot;
       fill_desc.base_line <= beat_desc.base[VA_W-1:LINE_OFS_W];
       fill_desc.format <= format_e'(beat_desc.format);
       fill_desc.srgb <= beat_desc.srgb;
@@ -179,9 +135,9 @@ module abt_dsc_fill
       fill_samp_state.min_lod <= beat_samp.min_lod;
       fill_samp_state.max_lod <= beat_samp.max_lod;
       fill_border <= beat_samp.border;
-      if (!beat_good) begin
+      if (!beat.good) begin
         fill_result <= ENTRY_BUS;
-      end else if (fill_samp) begin
+      end else if (beat.samp) begin
         fill_result <= samp_ok(beat_samp) ? ENTRY_GOOD : ENTRY_INVALID;
       end else begin
         fill_result <= level_start ? ENTRY_GOOD : ENTRY_INVALID;

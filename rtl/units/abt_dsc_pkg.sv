@@ -34,4 +34,21 @@ package abt_dsc_pkg;
   localparam int unsigned SAMP_BYTES_LOG2 = 4;
   localparam int unsigned BLOCK_LOG2 = 6;
 
+  // Fetches in flight per cache and their read IDs, first ID plus fetch number
+  localparam int unsigned DSC_FETCHES = 4;
+  localparam int unsigned FETCH_W = $clog2(DSC_FETCHES);
+  localparam logic [AXI_ID_W-1:0] ARID_DESC_FIRST = ARID_DESC;
+  localparam logic [AXI_ID_W-1:0] ARID_SAMP_FIRST = ARID_SAMP;
+
+  // Quads held at the input so that their fetches can start early
+  localparam int unsigned DSC_LOOKAHEAD = 3;
+
+  // Returned block, reduced to the descriptor or sampler it carries
+  typedef struct packed {
+    logic               samp;
+    logic [FETCH_W-1:0] slot;
+    logic               good;
+    logic [255:0]       data;
+  } fetch_beat_t;
+
 endpackage

@@ -3,18 +3,26 @@ import math
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from model.sample import SAMPLE
 from model.texture import MIP_LINEAR, MIP_NONE, RGBA8, Descriptor, Sampler, level_offsets
-from tmu_env.env import start_env
+from tmu_env.env import REG_PERF_CYCLES, REG_PERF_MISSES, REG_PERF_QUADS, REG_PERF_RBEATS, start_env
 from tmu_env.mmu import PAGE_64K
 from tmu_env.stimulus import quad_at, warp
 
 PERF = dict(latency=256, jitter=0, interleave=False, arready_chance=1.0, walk_latency=32, walk_jitter=0,
             mmu_ready_chance=1.0, pause_chance=0.0, buffer_depth=64, credit_chance=1.0, watchdog_cycles=6000)
 WARPS = 2000
+TRILINEAR_WARPS = 500
 BILINEAR_THRESHOLD = 0.9
 R_BUSY_THRESHOLD = 0.85
+PERF_REGS = (
+    ("PERF_CYCLES", REG_PERF_CYCLES),
+    ("PERF_QUADS", REG_PERF_QUADS),
+    ("PERF_MISSES", REG_PERF_MISSES),
+    ("PERF_RBEATS", REG_PERF_RBEATS),
+)
 
 
 def bilinear_quad(rng, desc, size):
@@ -67,41 +75,80 @@ async def test_bilinear_throughput_16_textures(dut):
     # reported only until the design reaches the target with 16 textures
 
 
+def trilinear_quads(rng, count, size, step):
+    """Quads in raster sweeps over a grid of 256 by 128 texels, each at a random offset from its point."""
+    quads = []
+    per_row = size // 256
+    per_sweep = per_row * (size // 128)
+    for index in range(count):
+        cell = index % per_sweep
+        x = (256 * (cell % per_row) + 16 + 128 * rng.random()) / size
+        y = (128 * (cell // per_row) + 16 + 64 * rng.random()) / size
+        s, t = quad_at(x, y, (step / size, 0.0), (0.0, step / size))
+        quads.append(dict(op=SAMPLE, s=s, t=t))
+    return quads
+
+
+async def watch_r_channel(dut, clock, cycles):
+    while True:
+        await RisingEdge(dut.clk)
+        if dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1:
+            cycles.append(clock.now)
+
+
+def fills_in_flight(memory, start, end):
+    """Mean count of line fills between their AR and their last beat over the window."""
+    issued = [cycle for cycle, arid, _, _ in memory.ar_log if arid < 0x80]
+    done = [cycle for cycle, arid, _, _ in memory.completed if arid < 0x80]
+    held = sum(max(0, min(b, end) - max(a, start)) for a, b in zip(sorted(issued), sorted(done)))
+    return held / (end - start)
+
+
 @cocotb.test()
 async def test_axi_read_utilisation(dut):
-    """Raster-order quads with a pixel step of 2^1.5 texels blend levels 1 and 2 at fraction 128."""
+    """Sparse trilinear quads on levels 3 and 4 need more line fills than the R channel can carry."""
     rng = random.Random(63)
     size = 4096
+    step = 2.0**3.5
     desc = Descriptor(fmt=RGBA8, width=size, height=size, levels=13)
     env = await start_env(dut, seed=63, **PERF)
     env.layout.place_texture(desc, page=PAGE_64K, data=bytes(0))
-    # fill only the tile rows of levels 1 and 2 that the quads reach
     offsets, _ = level_offsets(desc)
-    step = 2.0**1.5
-    rows = int(2 * (8 * WARPS // 256 + 1) * step) + 16
-    for level in (1, 2):
-        width = size >> level
-        tile_rows = (rows >> level) // 4 + 2
-        length = tile_rows * (width // 8) * 128
+    for level in (3, 4):
+        length = offsets[level + 1] - offsets[level]
         env.layout.write_va(desc.base + offsets[level], rng.getrandbits(8 * length).to_bytes(length, "little"))
     env.layout.write_descriptor(0, desc)
     env.layout.write_sampler(0, Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR, max_aniso=1))
     await env.set_counts(1, 1)
-    quads = []
-    for index in range(8 * WARPS):
-        qx, qy = index % 256, index // 256
-        x = (2 * qx * step + 0.5) / size
-        y = (2 * qy * step + 0.5) / size
-        s, t = quad_at(x, y, (step / size, 0.0), (0.0, step / size))
-        quads.append(dict(op=SAMPLE, s=s, t=t))
-    for number in range(WARPS):
+    r_cycles = []
+    cocotb.start_soon(watch_r_channel(dut, env.clock, r_cycles))
+    quads = trilinear_quads(rng, 8 * TRILINEAR_WARPS, size, step)
+    for number in range(TRILINEAR_WARPS):
         env.send_warp(warp(number % 64, quads[8 * number : 8 * number + 8]))
-    await env.wait_done(limit=1000000)
-    env.check()
-    lanes = [beat.prediction.lanes[0].plan for beat in env.driver.sent[:4]]
-    assert all((p.level, p.frac) == (1, 128) for p in lanes), f"stimulus does not blend levels 1 and 2: {lanes}"
-    memory = env.memory
-    span = memory.last_r_cycle - memory.first_r_cycle + 1
-    busy = memory.r_beats / span
-    dut._log.info(f"METRIC axi_r_busy={busy:.3f} ({memory.r_beats} R beats in {span} cycles, target {R_BUSY_THRESHOLD})")
+    await env.wait_done(limit=2000000)
+
+    sent = env.driver.sent
+    plans = [lane.plan for beat in sent[:4] for lane in beat.prediction.lanes]
+    assert all((p.level, p.frac) == (3, 128) for p in plans), f"stimulus does not blend levels 3 and 4: {plans[:4]}"
+    lines = [len(beat.prediction.lines) for beat in sent]
+    distinct = len({line for beat in sent for line in beat.prediction.lines})
+
+    # window from 2,048 cycles after the first R beat to the acceptance of the last request beat
+    start = r_cycles[0] + 2048
+    end = max(beat.accepted_cycle for beat in sent) + 1
+    busy = sum(1 for cycle in r_cycles if start <= cycle < end) / (end - start)
+    held = fills_in_flight(env.memory, start, end)
+    quads_done = sum(1 for result in env.monitor.results if start <= result.cycle < end)
+    counters = {name: await env.read(reg) for name, reg in PERF_REGS}
+    dut._log.info(
+        f"stimulus: {sum(lines) / len(lines):.2f} lines per quad, {distinct} distinct lines for {len(lines)} quads"
+    )
+    dut._log.info(
+        f"window {start}..{end}: {busy:.3f} R busy, {quads_done / (end - start):.3f} quads per clock, "
+        f"{held:.1f} fills outstanding on average, {env.memory.max_fills} at most, {len(env.mmu.walk_log)} walks"
+    )
+    dut._log.info("counters over the run: " + ", ".join(f"{name} {value}" for name, value in counters.items()))
+    dut._log.info(f"METRIC axi_r_busy={busy:.3f} (target {R_BUSY_THRESHOLD})")
     print(f"METRIC axi_r_busy={busy:.3f}")
+    env.check()
+    assert busy >= R_BUSY_THRESHOLD, f"R channel busy {busy:.3f} of the window, the target is {R_BUSY_THRESHOLD}"

@@ -124,7 +124,7 @@ class L2Memory(Memory):
         if arid <= 0x80:
             if beats != 2 or addr % 128:
                 self.protocol_errors.append(f"line AR id {arid:#x} address {addr:#x} beats {beats}")
-        elif arid in (0xC0, 0xC1):
+        elif 0xC0 <= arid <= 0xC3 or 0xC8 <= arid <= 0xCB:
             if beats != 1:
                 self.protocol_errors.append(f"table AR id {arid:#x} beats {beats}")
         else:

@@ -8,5 +8,7 @@ rtl/lib/abt_ram_1p.sv
 rtl/lib/abt_fifo.sv
 rtl/units/abt_dsc_level.sv
 rtl/units/abt_dsc_fill.sv
+rtl/units/abt_dsc_fetch.sv
 rtl/units/abt_dsc.sv
 rtl/chk/abt_dsc_chk.sv
+rtl/chk/abt_dsc_fetch_chk.sv

@@ -9,8 +9,12 @@ DESC_BASE = 0x12_3456_0000
 SAMP_BASE = 0x08_0000_4000
 STATUS_OK, STATUS_DESC_ERROR = 0, 1
 FAULT_DESC_INDEX, FAULT_DESC_INVALID, FAULT_DESC_BUS, FAULT_SAMP_INDEX, FAULT_SAMP_INVALID = range(5)
-ARID_DESC, ARID_SAMP = 0xC0, 0xC1
+DESC_FETCHES = 4
+DESC_ARIDS = {0xC0 + k for k in range(DESC_FETCHES)}
+SAMP_ARIDS = {0xC8 + k for k in range(DESC_FETCHES)}
 LANE_REQ_W = 10 * 32
+ID_W = 5 + 3 + 6 + 4 + 16
+REQ_W = ID_W + 4 + 16 + 12 + 1 + 3 + 4 * LANE_REQ_W
 
 
 def fields_to_int(fields):
@@ -157,7 +161,7 @@ def tex_word(d):
 
 
 class Tables:
-    def __init__(self, rng, desc_count, samp_count):
+    def __init__(self, rng, desc_count, samp_count, bad_share=12):
         self.memory = {}
         self.descs = [random_descriptor(rng) for _ in range(desc_count)]
         self.samps = [random_sampler(rng) for _ in range(samp_count)]
@@ -166,9 +170,9 @@ class Tables:
             self.write(DESC_BASE + 32 * index, pack_descriptor(desc), 32)
         for index, (samp, _) in enumerate(self.samps):
             self.write(SAMP_BASE + 16 * index, pack_sampler(samp), 16)
-        for index in rng.sample(range(desc_count), desc_count // 12):
+        for index in rng.sample(range(desc_count), desc_count // bad_share):
             self.bad_blocks.add((DESC_BASE + 32 * index) >> 6)
-        for index in rng.sample(range(samp_count), samp_count // 12):
+        for index in rng.sample(range(samp_count), samp_count // bad_share):
             self.bad_blocks.add((SAMP_BASE + 16 * index) >> 6)
 
     def write(self, address, value, size):
@@ -203,16 +207,19 @@ def expected_output(tables, quad, desc_count, samp_count):
 
 
 def pack_request(quad):
-    quad_id = fields_to_int([(quad["slot"], 5), (quad["beat"], 3), (quad["warp"], 6), (quad["mask"], 4)])
-    return fields_to_int([(quad_id, 18), (quad["op"], 4), (quad["desc"], 16), (quad["samp"], 12),
+    quad_id = fields_to_int([(quad["slot"], 5), (quad["beat"], 3), (quad["warp"], 6), (quad["mask"], 4),
+                             (quad["desc"], 16)])
+    return fields_to_int([(quad_id, ID_W), (quad["op"], 4), (quad["desc"], 16), (quad["samp"], 12),
                           (int(quad["null"]), 1), (quad["status"], 3), (quad["lanes"], 4 * LANE_REQ_W)])
 
 
 async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit, flips=False, border_errors=False,
-              inval_at=None):
+              inval_at=None, latency=(2, 20), bad_share=12, inval_every=None, stats=None):
     rng = random.Random(seed)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    tables = Tables(rng, desc_count, samp_count)
+    tables = Tables(rng, desc_count, samp_count, bad_share)
+    stats = {} if stats is None else stats
+    stats.update(desc_peak=0, samp_peak=0, overtakes=0, invalidates=0)
     for name in ("in_valid", "out_ready", "ar_ready", "r_valid", "unpin_valid", "desc_inval_go", "fault_ready",
                  "border_error_valid", "border_error_record"):
         getattr(dut, name).value = 0
@@ -266,6 +273,7 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
         dut.in_valid.value = 0
 
     async def memory():
+        """Returns fetches of different IDs in any order once their latency has passed."""
         pending = []
         while not state["done"]:
             await RisingEdge(dut.clk)
@@ -274,8 +282,13 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
             dut.r_valid.value = 0
             dut.r_data.value = rng.getrandbits(512)
             dut.r_id.value = rng.randrange(0x80)
-            if pending and pending[0][0] <= 0:
-                _, arid, address = pending.pop(0)
+            due = [item for item in pending if item[0] <= 0]
+            if due:
+                item = rng.choice(due)
+                if item is not pending[0]:
+                    stats["overtakes"] += 1
+                pending.remove(item)
+                _, arid, address = item
                 dut.r_valid.value = 1
                 dut.r_id.value = arid
                 dut.r_data.value = tables.block(address)
@@ -285,9 +298,14 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
                 item[0] -= 1
             await ReadOnly()
             if dut.ar_valid.value == 1 and dut.ar_ready.value == 1:
+                arid = int(dut.ar_id.value)
                 assert int(dut.ar_len.value) == 0
+                assert arid in DESC_ARIDS | SAMP_ARIDS, f"AR id {arid:#x} outside the descriptor client's IDs"
+                assert all(item[1] != arid for item in pending), f"AR id {arid:#x} reused while outstanding"
                 fetches.append(int(dut.ar_addr.value))
-                pending.append([rng.randrange(2, 20), int(dut.ar_id.value), int(dut.ar_addr.value)])
+                pending.append([rng.randrange(*latency), arid, int(dut.ar_addr.value)])
+                stats["desc_peak"] = max(stats["desc_peak"], sum(1 for item in pending if item[1] in DESC_ARIDS))
+                stats["samp_peak"] = max(stats["samp_peak"], sum(1 for item in pending if item[1] in SAMP_ARIDS))
             if dut.border_valid.value == 1:
                 borders[int(dut.border_entry.value)] = int(dut.border_color.value)
 
@@ -331,7 +349,19 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
                     word = ram.mem[entry]
                     word.value = int(word.value) ^ (1 << rng.randrange(width))
 
+    async def invalidator():
+        """Invalidates with fetches in flight; the tables do not change, so no result may change."""
+        while not state["done"]:
+            for _ in range(rng.randrange(inval_every // 2, inval_every * 2)):
+                await RisingEdge(dut.clk)
+            dut.desc_inval_go.value = 1
+            stats["invalidates"] += 1
+            await RisingEdge(dut.clk)
+            dut.desc_inval_go.value = 0
+
     inval_at_done = []
+    if inval_every:
+        cocotb.start_soon(invalidator())
     cocotb.start_soon(drive())
     cocotb.start_soon(memory())
     cocotb.start_soon(unpinner())
@@ -344,16 +374,16 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
         dut.fault_ready.value = int(fault_ready)
         await ReadOnly()
         if dut.fault_valid.value == 1 and fault_ready:
-            faults.append(split(int(dut.fault_data.value), [3, 18, 3, 1, 4, 48, 16]))
+            faults.append(split(int(dut.fault_data.value), [3, ID_W, 3, 1, 4, 48, 16]))
         if dut.out_valid.value == 1 and ready:
             word = int(dut.out_data.value)
-            req, desc_entry, samp_entry, tex, samp = split(word, [18 + 4 + 16 + 12 + 1 + 3 + 4 * LANE_REQ_W, 6, 6,
+            req, desc_entry, samp_entry, tex, samp = split(word, [REQ_W, 6, 6,
                                                                   390 + 26 + 41 + 4 + 1 + 2 + 14 + 14 + 11 + 4, 53])
             serial = len(results)
             status, null, want_tex, want_samp, _ = expected[serial]
             quad = quads[serial]
-            req_fields = split(req, [18, 4, 16, 12, 1, 3, 4 * LANE_REQ_W])
-            assert req_fields[0] == (pack_request(quad) >> (1334 - 18)), f"quad {serial} id"
+            req_fields = split(req, [ID_W, 4, 16, 12, 1, 3, 4 * LANE_REQ_W])
+            assert req_fields[0] == (pack_request(quad) >> (REQ_W - ID_W)), f"quad {serial} id"
             assert req_fields[1:4] == [quad["op"], quad["desc"], quad["samp"]], f"quad {serial} indices"
             assert req_fields[6] == quad["lanes"], f"quad {serial} lanes"
             assert (req_fields[4], req_fields[5]) == (int(null), status), \
@@ -366,7 +396,7 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
                 assert borders.get(samp_entry) == sampler["border"], f"quad {serial} border colour"
             else:
                 assert (desc_entry, samp_entry) == (0, 0), f"quad {serial} entries of a null quad"
-            outstanding.append((desc_entry, samp_entry, pack_request(quad) >> (1334 - 18), quad["desc"], not null))
+            outstanding.append((desc_entry, samp_entry, pack_request(quad) >> (REQ_W - ID_W), quad["desc"], not null))
             results.append(word)
         if len(results) == count and len(faults) == sum(1 for e in expected if e[4]) + len(border_records) \
                 and not outstanding:
@@ -374,7 +404,7 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
     state["done"] = True
     good = sum(1 for e in expected if e[4] is None and not e[1])
     dut._log.info(f"{good} quads with entries, {len(faults)} fault records, {len(fetches)} fetches, "
-                  f"{len(parity_events)} parity refetches")
+                  f"{len(parity_events)} parity refetches, {stats}")
     if flips:
         assert parity_events, "no parity error was hit"
     assert len(results) == count, f"{len(results)} of {count} quads left"
@@ -384,7 +414,7 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
     assert len(faults) == len(want_faults)
     for (serial, (kind, address)), got in zip(want_faults, faults):
         quad = quads[serial]
-        quad_id = pack_request(quad) >> (1334 - 18)
+        quad_id = pack_request(quad) >> (REQ_W - ID_W)
         assert got == [kind, quad_id, STATUS_DESC_ERROR, 0, 0, address, quad["desc"]], \
             f"fault of quad {serial}: {got} want kind {kind} address {address:#x}"
     if inval_at is not None:
@@ -423,3 +453,30 @@ async def border_faults(dut):
     """Border parity reports from the filter drop the sampler entry and make DATA records."""
     fetches = await run(dut, 44, 600, 40, 30, (40, 30), 10, border_errors=True)
     assert len(fetches) > 40 + 30
+
+
+@cocotb.test()
+async def overlapped_fetches(dut):
+    """Long latency and many cold indices: several descriptor and sampler fetches are in flight and return out of
+    order, and every quad still sees its own entries in order."""
+    stats = {}
+    await run(dut, 66, 500, 200, 120, (200, 120), 30, latency=(60, 160), bad_share=1000, stats=stats)
+    assert stats["desc_peak"] > 1 and stats["samp_peak"] > 1, stats
+    assert stats["overtakes"] > 0, stats
+
+
+@cocotb.test()
+async def lookahead_errors(dut):
+    """Failed and rejected fetches started for quads behind the waiting one are reported with the quad that
+    uses them."""
+    stats = {}
+    await run(dut, 77, 500, 120, 80, (130, 88), 30, latency=(40, 120), bad_share=3, stats=stats)
+    assert stats["desc_peak"] > 1 and stats["samp_peak"] > 1, stats
+
+
+@cocotb.test()
+async def invalidate_during_fetches(dut):
+    """Invalidates that arrive while fetches are in flight drop their results; the quads fetch again."""
+    stats = {}
+    await run(dut, 88, 500, 60, 40, (60, 40), 20, latency=(30, 90), inval_every=400, stats=stats)
+    assert stats["invalidates"] > 5 and stats["desc_peak"] > 1, stats

@@ -1,0 +1,221 @@
+// Fetch slots of the descriptor cache. Up to DSC_FETCHES descriptor and as many
+// sampler fetches are in flight at once, each with its own read ID. Returned
+// blocks wait in a small queue for the fill sequencer, which finishes one entry
+// at a time, so the entries of different fetches fill in the order of return.
+module abt_dsc_fetch
+  import abt_pkg::*;
+  import abt_dsc_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         desc_start,
+    input  logic                [       DSC_ENTRY_W-1:0] desc_start_entry,
+    input  logic                [PA_W-1:SAMP_BYTES_LOG2] desc_start_pa,
+    input  logic                                         samp_start,
+    input  logic                [       DSC_ENTRY_W-1:0] samp_start_entry,
+    input  logic                [PA_W-1:SAMP_BYTES_LOG2] samp_start_pa,
+    output logic                                         desc_free,
+    output logic                                         samp_free,
+           abt_axi_rd_if.client                          axi,
+    input  logic                                         write_allowed,
+    input  logic                                         inval,
+    output logic                                         done,
+    output logic                                         fill_samp,
+    output logic                [       DSC_ENTRY_W-1:0] fill_entry,
+    output entry_state_e                                 fill_result,
+    output logic                                         fill_keep,
+    output logic                [        DESC_RAM_W-1:0] desc_wdata,
+    output logic                [       LEVEL_RAM_W-1:0] level_wdata,
+    output logic                [        SAMP_RAM_W-1:0] samp_wdata,
+    output logic                [                  63:0] fill_border,
+    output logic                                         bus_error
+);
+
+  localparam int unsigned POOLS = 2;
+  localparam int unsigned POOL_DESC = 0;
+  localparam int unsigned POOL_SAMP = 1;
+  localparam int unsigned BEAT_DEPTH = POOLS * DSC_FETCHES;
+  localparam int unsigned DESC_BITS = 256;
+  localparam int unsigned SAMP_BITS = 128;
+  localparam logic [AXI_ID_W-1:0] ID_FREE_BITS = (ARID_SAMP_FIRST ^ ARID_DESC_FIRST)
+                                                 | AXI_ID_W'(DSC_FETCHES - 1);
+
+  // Slot tables
+  logic [POOLS-1:0][DSC_FETCHES-1:0] slot_busy;
+  logic [POOLS-1:0][DSC_FETCHES-1:0] slot_issue;
+  logic [POOLS-1:0][DSC_FETCHES-1:0] slot_wait;
+  logic [POOLS-1:0][DSC_FETCHES-1:0] slot_discard;
+  logic [POOLS-1:0][DSC_FETCHES-1:0][DSC_ENTRY_W-1:0] slot_entry;
+  logic [POOLS-1:0][DSC_FETCHES-1:0][PA_W-1:SAMP_BYTES_LOG2] slot_pa;
+  logic [FETCH_W-1:0] desc_slot;
+  logic [FETCH_W-1:0] samp_slot;
+
+  // Address channel
+  logic ar_load;
+  logic ar_pick;
+  logic ar_pick_samp;
+  logic [FETCH_W-1:0] ar_pick_slot;
+
+  // Returned blocks
+  logic r_ours;
+  logic r_samp;
+  logic [FETCH_W-1:0] r_slot;
+  logic [DESC_BYTES_LOG2:SAMP_BYTES_LOG2] r_part;
+  logic r_take;
+  fetch_beat_t r_beat;
+  logic beat_valid;
+  logic beat_ready;
+  fetch_beat_t beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the checker reads it, to prove that no returned block is dropped
+  logic beat_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slot tables bound the queue, so its count is not needed
+  logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fill sequencer
+  logic [FETCH_W-1:0] fill_slot;
+
+  function automatic logic [FETCH_W-1:0] first_slot(input logic [DSC_FETCHES-1:0] vector);
+    logic [FETCH_W-1:0] index;
+    index = '0;
+    for (int slot = DSC_FETCHES - 1; slot >= 0; slot--) begin
+      if (vector[slot]) begin
+        index = FETCH_W'(slot);
+      end
+    end
+    return index;
+  endfunction
+
+  // Free slots
+  assign desc_free = !(&slot_busy[POOL_DESC]);
+  assign samp_free = !(&slot_busy[POOL_SAMP]);
+  assign desc_slot = first_slot(~slot_busy[POOL_DESC]);
+  assign samp_slot = first_slot(~slot_busy[POOL_SAMP]);
+
+  // Address channel: descriptors before samplers, lowest slot first
+  assign ar_load = !axi.ar_valid || axi.ar_ready;
+  assign ar_pick = |slot_issue;
+  assign ar_pick_samp = !(|slot_issue[POOL_DESC]);
+  assign ar_pick_slot = ar_pick_samp ? first_slot(slot_issue[POOL_SAMP])
+                                     : first_slot(slot_issue[POOL_DESC]);
+  assign axi.ar_len = 8'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi.ar_valid <= 1'b0;
+    end else if (ar_load) begin
+      axi.ar_valid <= ar_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load && ar_pick) begin
+      axi.ar_id <= (ar_pick_samp ? ARID_SAMP_FIRST : ARID_DESC_FIRST) + AXI_ID_W'(ar_pick_slot);
+      axi.ar_addr <= {slot_pa[ar_pick_samp][ar_pick_slot][PA_W-1:BLOCK_LOG2], BLOCK_LOG2'(0)};
+    end
+  end
+
+  // Returned blocks: the ID names the slot, the slot's address names the part of the block
+  assign r_ours = (axi.r_id & ~ID_FREE_BITS) == ARID_DESC_FIRST;
+  assign r_samp = axi.r_id[3];
+  assign r_slot = axi.r_id[FETCH_W-1:0];
+  assign r_part = slot_pa[r_samp][r_slot][DESC_BYTES_LOG2:SAMP_BYTES_LOG2];
+  assign r_take = axi.r_valid && r_ours && slot_wait[r_samp][r_slot];
+
+  always_comb begin
+    r_beat.samp = r_samp;
+    r_beat.slot = r_slot;
+    r_beat.good = (axi.r_resp == RESP_OKAY) || (axi.r_resp == RESP_EXOKAY);
+    if (r_samp) begin
+      r_beat.data = DESC_BITS'(axi.r_data[SAMP_BITS*r_part+:SAMP_BITS]);
+    end else begin
+      r_beat.data = axi.r_data[DESC_BITS*r_part[DESC_BYTES_LOG2]+:DESC_BITS];
+    end
+  end
+
+  abt_fifo #(
+      .payload_t(fetch_beat_t),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(r_take),
+      .in_ready(beat_room),
+      .in_data(r_beat),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data(beat),
+      .count(beat_count)
+  );
+
+  // Slot states; an invalidate drops the result of every fetch in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy <= '0;
+      slot_issue <= '0;
+      slot_wait <= '0;
+      slot_discard <= '0;
+    end else begin
+      if (ar_load && ar_pick) begin
+        slot_issue[ar_pick_samp][ar_pick_slot] <= 1'b0;
+        slot_wait[ar_pick_samp][ar_pick_slot] <= 1'b1;
+      end
+      if (r_take) begin
+        slot_wait[r_samp][r_slot] <= 1'b0;
+      end
+      if (done) begin
+        slot_busy[fill_samp][fill_slot] <= 1'b0;
+      end
+      if (inval) begin
+        slot_discard <= slot_busy;
+      end
+      if (desc_start) begin
+        slot_busy[POOL_DESC][desc_slot] <= 1'b1;
+        slot_issue[POOL_DESC][desc_slot] <= 1'b1;
+        slot_discard[POOL_DESC][desc_slot] <= 1'b0;
+      end
+      if (samp_start) begin
+        slot_busy[POOL_SAMP][samp_slot] <= 1'b1;
+        slot_issue[POOL_SAMP][samp_slot] <= 1'b1;
+        slot_discard[POOL_SAMP][samp_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_start) begin
+      slot_entry[POOL_DESC][desc_slot] <= desc_start_entry;
+      slot_pa[POOL_DESC][desc_slot] <= desc_start_pa;
+    end
+    if (samp_start) begin
+      slot_entry[POOL_SAMP][samp_slot] <= samp_start_entry;
+      slot_pa[POOL_SAMP][samp_slot] <= samp_start_pa;
+    end
+  end
+
+  // Entry of the block being finished
+  assign fill_entry = slot_entry[fill_samp][fill_slot];
+  assign fill_keep = !slot_discard[fill_samp][fill_slot] && !inval;
+
+  abt_dsc_fill u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(beat_valid),
+      .beat_ready(beat_ready),
+      .beat(beat),
+      .write_allowed(write_allowed),
+      .done(done),
+      .fill_samp(fill_samp),
+      .fill_slot(fill_slot),
+      .fill_result(fill_result),
+      .desc_wdata(desc_wdata),
+      .level_wdata(level_wdata),
+      .samp_wdata(samp_wdata),
+      .fill_border(fill_border),
+      .bus_error(bus_error)
+  );
+
+endmodule
