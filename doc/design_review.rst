@@ -205,4 +205,4 @@ a rule in the interface specification.
        an open question for the customer.
      - top:test_ecc:test_data_double_bit_fill and
        top:test_ecc_rate:test_data_error_rate, both failing and listed as
-       known issues (605 and 612 cycles)
+       known issues (606 and 613 cycles)

@@ -292,7 +292,8 @@ async def queue_order_and_overflow(dut):
     made = []
     for index in range(70):
         record = {"kind": env.rng.randrange(8), "slot": env.rng.randrange(32), "beat": index % 8,
-                  "warp_id": index % 64, "mask": env.rng.randrange(16), "status": env.rng.randrange(5),
+                  "warp_id": index % 64, "mask": env.rng.randrange(16),
+                  "id_desc_index": env.rng.getrandbits(16), "status": env.rng.randrange(5),
                   "parked": 0, "park_slot": 0, "address": env.rng.getrandbits(48),
                   "desc_index": index}
         env.records[env.rng.randrange(4)].append(record)
