@@ -58,7 +58,8 @@ cocotbext-apb and NumPy).
 | `make mutants` | applies the 30 deliberate test bugs of `dv/mutants/mutants.md` to copies and runs their tests (28 killed, 2 waived as equivalent) |
 
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab,
-mutants and test. A test that is listed in `dv/known_failures.txt` still runs and is
+the mutant rows of every unit except the tag stage, footprint FIFO and data
+store, and test. A test that is listed in `dv/known_failures.txt` still runs and is
 counted as failed, but it does not fail CI. Every other failure does.
 
 The memory model is cocotbext-axi's sparse memory behind our own AXI read
@@ -99,6 +100,7 @@ them without failing on them.
 - The RTL has not been run through `verible-verilog-format` (`make format`), because reformatting now would move lines that the mutant table names. It is hand-formatted in Verible's style.
 - No `make synth` or `make pnr` yet. The RAM wrappers map to ASAP7 fakeram and fakeregfile macros under `ABT_ASAP7_MACROS`, but that mapping has not been synthesized, and no path has been timed at 320 MHz.
 - No `make coverage` or `make formal` yet.
+- The three mutant rows of the tag stage, footprint FIFO and data store (M03, M08, M24) are killed by `make mutants` but are not run in CI, because under those mutants every case of the cache bench runs to its time-out and one row takes over ten minutes.
 - PERF_HITS counts cycles with at least one hit (up to four lines hit in one cycle), DATA_SBE counts once per retired entry rather than once per corrected word, and several META_ERROR events in one cycle count once, because each unit reports one pulse per counter and cycle.
 - The FP32 adder and multiplier exist twice, once in the cube front and once in the filter.
 - A double fault beyond the specification's fault model can still hang or lose a status: both SECDED copies of a fill entry's slot lost at once leave its line PENDING, and a quad that ends in DATA_ERROR reports that status even if another of its passes would have faulted.
