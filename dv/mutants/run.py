@@ -287,7 +287,7 @@ def main():
         print(f"BASE  {test:24s} {baseline['seconds']:5d} s  {state}")
     for row in rows + waived:
         result = results[row["id"]]
-        kind = result["result"] if result["result"] in LEFT else result["result"].split(" ")[0]
+        kind = result["result"] if result["result"] in LEFT else result["result"].split(" ")[0].rstrip(":")
         counts[kind] = counts.get(kind, 0) + 1
         if kind in ("killed", "equivalent"):
             passed += 1

@@ -55,7 +55,7 @@ cocotbext-apb and NumPy).
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit bench and top-level test, then one line `N passed, N failed` |
 | `make model` | the Murphi models (needs the Debian package `rumur`, not run in CI) |
-| `make mutants` | applies the 30 deliberate test bugs of `dv/mutants/mutants.md` to copies and runs their tests (28 killed, 2 waived as equivalent) |
+| `make mutants` | applies the 30 deliberate test bugs of `dv/mutants/mutants.md` to copies and runs their tests (27 killed, 2 waived as equivalent, 1 whose line is gone since the cube front changed) |
 
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab,
 the mutant rows of every unit except the tag stage, footprint FIFO and data

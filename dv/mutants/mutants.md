@@ -24,7 +24,7 @@ moves to the list at the end.
 | M07 | rtl/units/abt_miss_route.sv:119 | control | or-to-and | `assign beat_drop = (fill_beat && (entry_drop_held \|\| ref_bad)) \|\| (refetch_beat && refetch_drop);` | `assign beat_drop = (fill_beat && (entry_drop_held && ref_bad)) \|\| (refetch_beat && refetch_drop);` | unit:miss | killed by unit:miss:entry_word_errors |
 | M08 | rtl/units/abt_tag.sv:95 | control | and-to-or | `assign compare_move = compare_valid_q && (!lookup_valid_q \|\| lookup_advance);` | `assign compare_move = compare_valid_q \|\| (!lookup_valid_q \|\| lookup_advance);` | unit:cache | killed by unit:cache:same_line_twice |
 | M09 | rtl/units/abt_miss_route.sv:107 | control | eq-to-ne | `assign refetch_beat = valid_q && (id_q == ARID_REFETCH) && refetch_wait;` | `assign refetch_beat = valid_q && (id_q != ARID_REFETCH) && refetch_wait;` | unit:miss | killed by unit:miss:refetches |
-| M10 | rtl/units/abt_cube.sv:276 | control | minus-to-plus | `if (short_valid[DIFF_READY-1]) begin` | `if (short_valid[DIFF_READY+1]) begin` | unit:lod | killed by unit:lod:test_magnification_and_minification |
+| M10 | rtl/units/abt_cube.sv:276 | control | minus-to-plus | `if (short_valid[DIFF_READY-1]) begin` | `if (short_valid[DIFF_READY+1]) begin` | unit:lod | line gone |
 | M11 | rtl/units/abt_dsc.sv:216 | control | not-drop | `end else if (!samp_hit) begin` | `end else if (samp_hit) begin` | unit:dsc | killed by unit:dsc:hits_and_fills (line moved to 307) |
 | M12 | rtl/units/abt_cube.sv:271 | control | eq-to-ne | `assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | `assign exit_cube = (delay_out.tex.view != VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M13 | rtl/units/abt_regs.sv:353 | control | not-drop | `assign pslverr = access && !mapped;` | `assign pslverr = access && mapped;` | unit:ctrl | killed by unit:ctrl:reset_values |
