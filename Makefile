@@ -34,8 +34,9 @@ test: $(PYTHON)
 model:
 	$(MAKE) -f model/Makefile.frag model
 
+# Generated table packages are left as their generators write them
 format:
-	verible-verilog-format --inplace $$(cat $(RTL_F) $(CHK_F) | grep -v _pkg.sv)
+	verible-verilog-format --inplace $$(grep -L '^// Generated' $$(cat $(RTL_F) $(CHK_F)))
 
 clean:
 	rm -rf $(BUILD)
