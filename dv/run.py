@@ -51,6 +51,15 @@ def parse_results(xml_path, bench):
     return outcomes
 
 
+def run_parallel(run_one, items, jobs):
+    """Runs every item on its own thread and joins the outcomes in item order."""
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for result in pool.map(run_one, items):
+            outcomes += result
+    return outcomes
+
+
 def run_top(build, selected, seed, jobs):
     from cocotb_tools.runner import get_runner
 
@@ -108,11 +117,7 @@ def run_top(build, selected, seed, jobs):
             return result + [(f"top:{module}", False, note)]
         return parse_results(xml, f"top:{module}")
 
-    outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for result in pool.map(run_module, modules):
-            outcomes += result
-    return outcomes
+    return run_parallel(run_module, modules, jobs)
 
 
 def run_unit(build, selected, jobs):
@@ -132,11 +137,7 @@ def run_unit(build, selected, jobs):
             result.append((f"unit:{bench.name}:make", False, f"exit {status.returncode}, see {log.name}"))
         return result
 
-    outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for result in pool.map(run_bench, benches):
-            outcomes += result
-    return outcomes
+    return run_parallel(run_bench, benches, jobs)
 
 
 def main():
