@@ -77,27 +77,31 @@ async def same_set_back_to_back(dut):
     assert all(slot >> 6 == 1 and (slot >> 4) & 3 == 2 for slot in slots)
 
 
-@cocotb.test()
-async def locked_set(dut):
-    bench = await start(dut, 13)
-    rng = random.Random(6)
+async def lock_one_set(bench, rng, set_index, bank, holder, cycles):
+    """Seventeen lines of one set while fills are held: sixteen ways lock, the next lookup stalls, then all finish."""
     lines = []
     for _ in range(17):
-        lines.append(line_in_set(rng, 1, set(lines)))
-    bench.miss.hold = True
+        lines.append(line_in_set(rng, set_index, set(lines)))
+    holder.hold = True
     for line_va in lines:
-        bench.add_quad([[{2: line_va}]])
+        bench.add_quad([[{bank: line_va}]])
     for _ in range(6):
         bench.add_quad([[{0: 0x100}]])
-    await bench.run(cycles=300)
+    await bench.run(cycles=cycles)
     assert len(bench.miss.allocs) == 16, len(bench.miss.allocs)
     stalled = bench.sub_stalled
     await bench.run(cycles=100)
     assert bench.sub_stalled > stalled and len(bench.miss.allocs) == 16
-    bench.miss.hold = False
+    holder.hold = False
     await bench.run()
     finish(bench)
     assert len(bench.miss.allocs) == 18
+
+
+@cocotb.test()
+async def locked_set(dut):
+    bench = await start(dut, 13)
+    await lock_one_set(bench, random.Random(6), 1, 2, bench.miss, 300)
 
 
 @cocotb.test()
@@ -422,24 +426,7 @@ async def miss_table_traffic(dut):
 @cocotb.test()
 async def miss_table_locked_set(dut):
     bench = await start(dut, 33, real_miss=True)
-    rng = random.Random(34)
-    lines = []
-    for _ in range(17):
-        lines.append(line_in_set(rng, 3, set(lines)))
-    bench.memory.hold = True
-    for line_va in lines:
-        bench.add_quad([[{1: line_va}]])
-    for _ in range(6):
-        bench.add_quad([[{0: 0x100}]])
-    await bench.run(cycles=400)
-    assert len(bench.miss.allocs) == 16, len(bench.miss.allocs)
-    stalled = bench.sub_stalled
-    await bench.run(cycles=100)
-    assert bench.sub_stalled > stalled and len(bench.miss.allocs) == 16
-    bench.memory.hold = False
-    await bench.run()
-    finish(bench)
-    assert len(bench.miss.allocs) == 18
+    await lock_one_set(bench, random.Random(34), 3, 1, bench.memory, 400)
 
 
 @cocotb.test()
