@@ -6,6 +6,8 @@ RTL_F := rtl/abt_tmu.f
 CHK_F := rtl/chk.f
 TOP := abt_tmu
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP)
+# Generated table packages are left as their generators write them
+FORMATTED = $(shell grep -L '^// Generated' $$(cat $(RTL_F) $(CHK_F)))
 
 .PHONY: all lint elab test model venv clean format
 
@@ -19,6 +21,7 @@ $(PYTHON): dv/requirements.txt
 	touch $@
 
 lint:
+	@for file in $(FORMATTED); do verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "not formatted: $$file (make format)"; exit 1; }; done
 	$(VERILATOR_LINT) -f $(RTL_F)
 	$(VERILATOR_LINT) --assert -f $(RTL_F) -f $(CHK_F)
 	slang -q --top $(TOP) -f $(RTL_F)
@@ -34,9 +37,8 @@ test: $(PYTHON)
 model:
 	$(MAKE) -f model/Makefile.frag model
 
-# Generated table packages are left as their generators write them
 format:
-	verible-verilog-format --inplace $$(grep -L '^// Generated' $$(cat $(RTL_F) $(CHK_F)))
+	verible-verilog-format --inplace $(FORMATTED)
 
 clean:
 	rm -rf $(BUILD)

@@ -160,185 +160,185 @@ package abt_pkg;
 
   // Texture descriptor, 256 bits in memory
   typedef struct packed {
-    logic [156:0]             reserved;
-    logic [LEVEL_W-1:0]       levels_m1;
-    logic [LAYER_W-1:0]       layers_m1;
-    logic [DIM_W-1:0]         height_m1;
-    logic [DIM_W-1:0]         width_m1;
-    logic                     valid;
-    logic [1:0]               view;
-    logic                     srgb;
-    logic [3:0]               format;
-    logic [VA_W-1:0]          base;
+    logic [156:0]       reserved;
+    logic [LEVEL_W-1:0] levels_m1;
+    logic [LAYER_W-1:0] layers_m1;
+    logic [DIM_W-1:0]   height_m1;
+    logic [DIM_W-1:0]   width_m1;
+    logic               valid;
+    logic [1:0]         view;
+    logic               srgb;
+    logic [3:0]         format;
+    logic [VA_W-1:0]    base;
   } desc_t;
 
   // Sampler, 128 bits in memory
   typedef struct packed {
-    logic [63:0]              border;
-    logic [7:0]               reserved;
-    logic [11:0]              max_lod;
-    logic [11:0]              min_lod;
-    logic signed [15:0]       lod_bias;
-    logic                     valid;
-    logic [4:0]               max_aniso;
-    logic [1:0]               address_w;
-    logic [1:0]               address_v;
-    logic [1:0]               address_u;
-    logic [1:0]               mip_mode;
-    logic                     min_linear;
-    logic                     mag_linear;
+    logic [63:0]        border;
+    logic [7:0]         reserved;
+    logic [11:0]        max_lod;
+    logic [11:0]        min_lod;
+    logic signed [15:0] lod_bias;
+    logic               valid;
+    logic [4:0]         max_aniso;
+    logic [1:0]         address_w;
+    logic [1:0]         address_v;
+    logic [1:0]         address_u;
+    logic [1:0]         mip_mode;
+    logic               min_linear;
+    logic               mag_linear;
   } samp_t;
 
   // Validated texture as it travels with a quad; level offsets in 128-byte units
   typedef struct packed {
     logic [MAX_LEVELS-1:0][LEVEL_OFS_W-1:0] level_offset;
-    logic [LEVEL_OFS_W-1:0]   layer_stride;
-    logic [LINE_VA_W-1:0]     base_line;
-    format_e                  format;
-    logic                     srgb;
-    view_e                    view;
-    logic [DIM_W-1:0]         width_m1;
-    logic [DIM_W-1:0]         height_m1;
-    logic [LAYER_W-1:0]       layers_m1;
-    logic [LEVEL_W-1:0]       levels_m1;
+    logic [LEVEL_OFS_W-1:0]                 layer_stride;
+    logic [LINE_VA_W-1:0]                   base_line;
+    format_e                                format;
+    logic                                   srgb;
+    view_e                                  view;
+    logic [DIM_W-1:0]                       width_m1;
+    logic [DIM_W-1:0]                       height_m1;
+    logic [LAYER_W-1:0]                     layers_m1;
+    logic [LEVEL_W-1:0]                     levels_m1;
   } tex_t;
 
   // Sampler state that travels with a quad; the border colour stays in the filter's copy
   typedef struct packed {
-    logic                     mag_linear;
-    logic                     min_linear;
-    mip_mode_e                mip_mode;
-    addr_mode_e               address_u;
-    addr_mode_e               address_v;
-    logic [4:0]               max_aniso;
-    logic signed [15:0]       lod_bias;
-    logic [11:0]              min_lod;
-    logic [11:0]              max_lod;
+    logic               mag_linear;
+    logic               min_linear;
+    mip_mode_e          mip_mode;
+    addr_mode_e         address_u;
+    addr_mode_e         address_v;
+    logic [4:0]         max_aniso;
+    logic signed [15:0] lod_bias;
+    logic [11:0]        min_lod;
+    logic [11:0]        max_lod;
   } samp_state_t;
 
   // Per-warp ordering tag
   typedef struct packed {
-    logic [WARP_SLOT_W-1:0]   slot;
-    logic [BEAT_W-1:0]        beat;
+    logic [WARP_SLOT_W-1:0] slot;
+    logic [BEAT_W-1:0]      beat;
   } quad_tag_t;
 
   // What RET needs to build a result beat
   typedef struct packed {
-    quad_tag_t                tag;
-    logic [WARP_ID_W-1:0]     warp_id;
-    logic [LANES-1:0]         lane_mask;
-    logic [DESC_INDEX_W-1:0]  desc_index;
+    quad_tag_t               tag;
+    logic [WARP_ID_W-1:0]    warp_id;
+    logic [LANES-1:0]        lane_mask;
+    logic [DESC_INDEX_W-1:0] desc_index;
   } quad_id_t;
 
   typedef struct packed {
-    logic [FP32_W-1:0]        s;
-    logic [FP32_W-1:0]        t;
-    logic [FP32_W-1:0]        r;
-    logic [FP32_W-1:0]        lod;
-    logic [5:0][FP32_W-1:0]   grad;
+    logic [FP32_W-1:0]      s;
+    logic [FP32_W-1:0]      t;
+    logic [FP32_W-1:0]      r;
+    logic [FP32_W-1:0]      lod;
+    logic [5:0][FP32_W-1:0] grad;
   } lane_req_t;
 
   // FE to DSC; a quad that is null carries no work and only its status
   typedef struct packed {
-    quad_id_t                 id;
-    op_e                      op;
-    logic [DESC_INDEX_W-1:0]  desc_index;
-    logic [SAMP_INDEX_W-1:0]  samp_index;
-    logic                     null_quad;
-    status_e                  status;
-    lane_req_t [LANES-1:0] lane;
+    quad_id_t                id;
+    op_e                     op;
+    logic [DESC_INDEX_W-1:0] desc_index;
+    logic [SAMP_INDEX_W-1:0] samp_index;
+    logic                    null_quad;
+    status_e                 status;
+    lane_req_t [LANES-1:0]   lane;
   } quad_req_t;
 
   // DSC to CUBE
   typedef struct packed {
-    quad_req_t                req;
-    logic [DSC_ENTRY_W-1:0]   desc_entry;
-    logic [DSC_ENTRY_W-1:0]   samp_entry;
-    tex_t                     tex;
-    samp_state_t              samp;
+    quad_req_t              req;
+    logic [DSC_ENTRY_W-1:0] desc_entry;
+    logic [DSC_ENTRY_W-1:0] samp_entry;
+    tex_t                   tex;
+    samp_state_t            samp;
   } quad_dsc_t;
 
   // CUBE to LOD, per lane: face-space coordinates, derivatives and layer for every view
   typedef struct packed {
-    logic [FP32_W-1:0]        s;
-    logic [FP32_W-1:0]        t;
-    logic [FP32_W-1:0]        dsdx;
-    logic [FP32_W-1:0]        dtdx;
-    logic [FP32_W-1:0]        dsdy;
-    logic [FP32_W-1:0]        dtdy;
-    logic [FP32_W-1:0]        lod;
-    logic [LAYER_W-1:0]       layer;
+    logic [FP32_W-1:0]  s;
+    logic [FP32_W-1:0]  t;
+    logic [FP32_W-1:0]  dsdx;
+    logic [FP32_W-1:0]  dtdx;
+    logic [FP32_W-1:0]  dsdy;
+    logic [FP32_W-1:0]  dtdy;
+    logic [FP32_W-1:0]  lod;
+    logic [LAYER_W-1:0] layer;
   } lane_face_t;
 
   typedef struct packed {
-    quad_id_t                 id;
-    op_e                      op;
-    logic                     null_quad;
-    status_e                  status;
-    logic [DSC_ENTRY_W-1:0]   desc_entry;
-    logic [DSC_ENTRY_W-1:0]   samp_entry;
-    tex_t                     tex;
-    samp_state_t              samp;
+    quad_id_t               id;
+    op_e                    op;
+    logic                   null_quad;
+    status_e                status;
+    logic [DSC_ENTRY_W-1:0] desc_entry;
+    logic [DSC_ENTRY_W-1:0] samp_entry;
+    tex_t                   tex;
+    samp_state_t            samp;
     lane_face_t [LANES-1:0] lane;
   } quad_face_t;
 
   // LOD to ADDR, per lane
   typedef struct packed {
-    logic                     active;
-    logic [FP32_W-1:0]        s;
-    logic [FP32_W-1:0]        t;
-    logic [LAYER_W-1:0]       layer;
-    logic                     linear;
-    logic [LEVEL_W-1:0]       level;
-    logic                     blend;
-    logic [LOD_FRAC_W-1:0]    level_frac;
-    logic [PROBE_W-1:0]       probes;
-    logic [FP32_W-1:0]        probe_ds;
-    logic [FP32_W-1:0]        probe_dt;
+    logic                  active;
+    logic [FP32_W-1:0]     s;
+    logic [FP32_W-1:0]     t;
+    logic [LAYER_W-1:0]    layer;
+    logic                  linear;
+    logic [LEVEL_W-1:0]    level;
+    logic                  blend;
+    logic [LOD_FRAC_W-1:0] level_frac;
+    logic [PROBE_W-1:0]    probes;
+    logic [FP32_W-1:0]     probe_ds;
+    logic [FP32_W-1:0]     probe_dt;
   } lane_lod_t;
 
   typedef struct packed {
-    quad_id_t                 id;
-    logic                     null_quad;
-    status_e                  status;
-    logic [DSC_ENTRY_W-1:0]   desc_entry;
-    logic [DSC_ENTRY_W-1:0]   samp_entry;
-    tex_t                     tex;
-    samp_state_t              samp;
-    logic [PROBE_W-1:0]       max_probes;
-    lane_lod_t [LANES-1:0] lane;
+    quad_id_t               id;
+    logic                   null_quad;
+    status_e                status;
+    logic [DSC_ENTRY_W-1:0] desc_entry;
+    logic [DSC_ENTRY_W-1:0] samp_entry;
+    tex_t                   tex;
+    samp_state_t            samp;
+    logic [PROBE_W-1:0]     max_probes;
+    lane_lod_t [LANES-1:0]  lane;
   } quad_lod_t;
 
   // Where one texel sits: the line by its tag bank, then the data bank row and the part of it
   typedef struct packed {
-    logic                     valid;
-    logic                     border;
-    logic                     corner;
-    logic [TAG_BANK_W-1:0]    line;
-    logic [DATA_BANK_W-1:0]   bank;
-    logic                     word;
-    logic                     half;
-    logic [3:0]               block_texel;
+    logic                   valid;
+    logic                   border;
+    logic                   corner;
+    logic [TAG_BANK_W-1:0]  line;
+    logic [DATA_BANK_W-1:0] bank;
+    logic                   word;
+    logic                   half;
+    logic [3:0]             block_texel;
   } texel_ref_t;
 
   // Per-lane weights of one pass
   typedef struct packed {
-    logic                     active;
-    logic                     linear;
-    logic [SUBTEXEL_W-1:0]    alpha;
-    logic [SUBTEXEL_W-1:0]    beta;
-    logic                     coarse;
-    logic                     blend;
-    logic [LOD_FRAC_W-1:0]    level_frac;
-    logic [PROBE_W-1:0]       probes;
+    logic                  active;
+    logic                  linear;
+    logic [SUBTEXEL_W-1:0] alpha;
+    logic [SUBTEXEL_W-1:0] beta;
+    logic                  coarse;
+    logic                  blend;
+    logic [LOD_FRAC_W-1:0] level_frac;
+    logic [PROBE_W-1:0]    probes;
   } lane_weight_t;
 
   // Pass marks; every quad ends with exactly one pass that has last_pass set
   typedef struct packed {
-    logic                     first_sub;
-    logic                     last_sub;
-    logic                     last_pass;
-    logic                     null_pass;
+    logic first_sub;
+    logic last_sub;
+    logic last_pass;
+    logic null_pass;
   } pass_mark_t;
 
   // What the filter needs besides texels
@@ -354,71 +354,71 @@ package abt_pkg;
 
   // ADDR to TAG
   typedef struct packed {
-    pass_mark_t               mark;
-    pass_info_t               info;
-    logic [TAG_BANKS-1:0]     line_valid;
+    pass_mark_t                          mark;
+    pass_info_t                          info;
+    logic [TAG_BANKS-1:0]                line_valid;
     logic [TAG_BANKS-1:0][LINE_VA_W-1:0] line_va;
-    texel_ref_t [TEXELS_PER_PASS-1:0] texel;
+    texel_ref_t [TEXELS_PER_PASS-1:0]    texel;
   } subpass_t;
 
   // Footprint FIFO entry: side part (own protection) and payload
   typedef struct packed {
-    pass_mark_t               mark;
-    quad_id_t                 id;
-    logic [DSC_ENTRY_W-1:0]   desc_entry;
-    logic [DSC_ENTRY_W-1:0]   samp_entry;
-    logic [TAG_BANKS-1:0]     line_valid;
+    pass_mark_t                       mark;
+    quad_id_t                         id;
+    logic [DSC_ENTRY_W-1:0]           desc_entry;
+    logic [DSC_ENTRY_W-1:0]           samp_entry;
+    logic [TAG_BANKS-1:0]             line_valid;
     logic [TAG_BANKS-1:0][SLOT_W-1:0] line_slot;
   } fp_side_t;
 
   typedef struct packed {
-    pass_info_t               info;
+    pass_info_t                       info;
     texel_ref_t [TEXELS_PER_PASS-1:0] texel;
   } fp_payload_t;
 
   typedef struct packed {
-    fp_side_t                 side;
-    fp_payload_t              payload;
+    fp_side_t    side;
+    fp_payload_t payload;
   } fp_entry_t;
 
   // DATA to DEC: a whole pass with each texel's bank row
   typedef struct packed {
-    pass_mark_t               mark;
-    pass_info_t               info;
-    logic                     xlate_fault;
-    logic [VA_W-1:0]          fault_va;
-    texel_ref_t [TEXELS_PER_PASS-1:0] texel;
+    pass_mark_t                                 mark;
+    pass_info_t                                 info;
+    logic                                       xlate_fault;
+    logic [VA_W-1:0]                            fault_va;
+    texel_ref_t [TEXELS_PER_PASS-1:0]           texel;
     logic [TEXELS_PER_PASS-1:0][BANK_ROW_W-1:0] raw;
   } pass_raw_t;
 
   // DEC to FLT: FP32 RGBA per texel
   typedef struct packed {
-    pass_mark_t               mark;
-    pass_info_t               info;
-    logic                     xlate_fault;
-    logic [VA_W-1:0]          fault_va;
-    texel_ref_t [TEXELS_PER_PASS-1:0] texel;
+    pass_mark_t                                           mark;
+    pass_info_t                                           info;
+    logic                                                 xlate_fault;
+    logic [VA_W-1:0]                                      fault_va;
+    texel_ref_t [TEXELS_PER_PASS-1:0]                     texel;
     logic [TEXELS_PER_PASS-1:0][CHANNELS-1:0][FP32_W-1:0] color;
   } pass_texel_t;
 
   // FLT to RET
   typedef struct packed {
-    quad_id_t                 id;
-    status_e                  status;
-    logic                     xlate_fault;
-    logic [VA_W-1:0]          fault_va;
-    logic [RESULT_W-1:0]      data;
+    quad_id_t            id;
+    status_e             status;
+    logic                xlate_fault;
+    logic [VA_W-1:0]     fault_va;
+    logic [RESULT_W-1:0] data;
   } result_t;
 
   // Fault record
   typedef struct packed {
-    fault_type_e              kind;
-    quad_id_t                 id;
-    status_e                  status;
-    logic                     parked;
-    logic [PARK_SLOT_W-1:0]   park_slot;
-    logic [VA_W-1:0]          address;
-    logic [DESC_INDEX_W-1:0]  desc_index;
+    fault_type_e             kind;
+    quad_id_t                id;
+    status_e                 status;
+    logic                    parked;
+    logic [PARK_SLOT_W-1:0]  park_slot;
+    logic [VA_W-1:0]         address;
+    logic [DESC_INDEX_W-1:0] desc_index;
   } fault_rec_t;
 
   // Error and event counters, one pulse bit each
@@ -451,11 +451,11 @@ package abt_pkg;
 
   // Static configuration from REG
   typedef struct packed {
-    logic                     enable;
-    logic [PA_W-1:0]          desc_base;
-    logic [DESC_INDEX_W:0]    desc_count;
-    logic [PA_W-1:0]          samp_base;
-    logic [SAMP_INDEX_W:0]    samp_count;
+    logic                  enable;
+    logic [PA_W-1:0]       desc_base;
+    logic [DESC_INDEX_W:0] desc_count;
+    logic [PA_W-1:0]       samp_base;
+    logic [SAMP_INDEX_W:0] samp_count;
   } cfg_t;
 
   // APB register offsets

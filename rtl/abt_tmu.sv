@@ -5,105 +5,194 @@
 module abt_tmu
   import abt_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Shader requests
-    input  logic                            req_valid,
-    input  logic [WARP_ID_W-1:0]            req_warp_id,
-    input  logic [BEAT_W-1:0]               req_beat,
-    input  logic [3:0]                      req_op,
-    input  logic [DESC_INDEX_W-1:0]         req_desc_index,
-    input  logic [SAMP_INDEX_W-1:0]         req_samp_index,
-    input  logic [LANES-1:0]                req_lane_mask,
-    input  logic [LANES*FP32_W-1:0]         req_coord_s,
-    input  logic [LANES*FP32_W-1:0]         req_coord_t,
-    input  logic [LANES*FP32_W-1:0]         req_coord_r,
-    input  logic [LANES*FP32_W-1:0]         req_lod,
-    input  logic [LANES*6*FP32_W-1:0]       req_grad,
-    output logic                            req_credit,
+    input  logic                      req_valid,
+    input  logic [     WARP_ID_W-1:0] req_warp_id,
+    input  logic [        BEAT_W-1:0] req_beat,
+    input  logic [               3:0] req_op,
+    input  logic [  DESC_INDEX_W-1:0] req_desc_index,
+    input  logic [  SAMP_INDEX_W-1:0] req_samp_index,
+    input  logic [         LANES-1:0] req_lane_mask,
+    input  logic [  LANES*FP32_W-1:0] req_coord_s,
+    input  logic [  LANES*FP32_W-1:0] req_coord_t,
+    input  logic [  LANES*FP32_W-1:0] req_coord_r,
+    input  logic [  LANES*FP32_W-1:0] req_lod,
+    input  logic [LANES*6*FP32_W-1:0] req_grad,
+    output logic                      req_credit,
 
     // Shader results
-    output logic                            res_valid,
-    output logic [WARP_ID_W-1:0]            res_warp_id,
-    output logic [BEAT_W-1:0]               res_beat,
-    output logic [LANES-1:0]                res_lane_mask,
-    output logic [2:0]                      res_status,
-    output logic [RESULT_W-1:0]             res_data,
-    input  logic                            res_credit,
+    output logic                 res_valid,
+    output logic [WARP_ID_W-1:0] res_warp_id,
+    output logic [   BEAT_W-1:0] res_beat,
+    output logic [    LANES-1:0] res_lane_mask,
+    output logic [          2:0] res_status,
+    output logic [ RESULT_W-1:0] res_data,
+    input  logic                 res_credit,
 
     // AXI4 read master
-    output logic                            m_axi_arvalid,
-    input  logic                            m_axi_arready,
-    output logic [AXI_ID_W-1:0]             m_axi_arid,
-    output logic [AXI_ADDR_W-1:0]           m_axi_araddr,
-    output logic [7:0]                      m_axi_arlen,
-    output logic [2:0]                      m_axi_arsize,
-    output logic [1:0]                      m_axi_arburst,
-    input  logic                            m_axi_rvalid,
-    output logic                            m_axi_rready,
-    input  logic [AXI_ID_W-1:0]             m_axi_rid,
-    input  logic [AXI_DATA_W-1:0]           m_axi_rdata,
-    input  logic [1:0]                      m_axi_rresp,
-    input  logic                            m_axi_rlast,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
 
     // MMU walks
-    output logic                            mmu_req_valid,
-    input  logic                            mmu_req_ready,
-    output logic [WALK_ID_W-1:0]            mmu_req_id,
-    output logic [VPN_W-1:0]                mmu_req_vpn,
-    input  logic                            mmu_rsp_valid,
-    output logic                            mmu_rsp_ready,
-    input  logic [WALK_ID_W-1:0]            mmu_rsp_id,
-    input  logic [PPN_W-1:0]                mmu_rsp_ppn,
-    input  logic                            mmu_rsp_page_size,
-    input  logic [1:0]                      mmu_rsp_fault,
+    output logic                 mmu_req_valid,
+    input  logic                 mmu_req_ready,
+    output logic [WALK_ID_W-1:0] mmu_req_id,
+    output logic [    VPN_W-1:0] mmu_req_vpn,
+    input  logic                 mmu_rsp_valid,
+    output logic                 mmu_rsp_ready,
+    input  logic [WALK_ID_W-1:0] mmu_rsp_id,
+    input  logic [    PPN_W-1:0] mmu_rsp_ppn,
+    input  logic                 mmu_rsp_page_size,
+    input  logic [          1:0] mmu_rsp_fault,
 
     // APB registers
-    input  logic                            psel,
-    input  logic                            penable,
-    input  logic                            pwrite,
-    input  logic [11:0]                     paddr,
-    input  logic [31:0]                     pwdata,
-    output logic [31:0]                     prdata,
-    output logic                            pready,
-    output logic                            pslverr,
-    output logic                            irq
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+    output logic        irq
 );
 
   // Spine
-  abt_stream_if #(.payload_t(quad_req_t)) fe_to_dsc (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(quad_dsc_t)) dsc_to_cube (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(quad_face_t)) cube_to_lod (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(quad_lod_t)) lod_to_addr (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(subpass_t)) addr_to_tag (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fp_entry_t)) tag_to_fifo (.clk(clk), .rst_n(rst_n));
-  abt_fpfifo_if fifo_to_data (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(pass_raw_t)) data_to_decode (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(pass_texel_t)) decode_to_filter (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(result_t)) filter_to_ret (.clk(clk), .rst_n(rst_n));
+  abt_stream_if #(
+      .payload_t(quad_req_t)
+  ) fe_to_dsc (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(quad_dsc_t)
+  ) dsc_to_cube (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(quad_face_t)
+  ) cube_to_lod (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(quad_lod_t)
+  ) lod_to_addr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(subpass_t)
+  ) addr_to_tag (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fp_entry_t)
+  ) tag_to_fifo (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_fpfifo_if fifo_to_data (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(pass_raw_t)
+  ) data_to_decode (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(pass_texel_t)
+  ) decode_to_filter (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(result_t)
+  ) filter_to_ret (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Side paths
-  abt_axi_rd_if dsc_axi (.clk(clk), .rst_n(rst_n));
-  abt_dsc_side_if dsc_side (.clk(clk), .rst_n(rst_n));
-  abt_line_if line (.clk(clk), .rst_n(rst_n));
-  abt_xlate_if xlate (.clk(clk), .rst_n(rst_n));
-  abt_warp_if warp (.clk(clk), .rst_n(rst_n));
-  abt_ctrl_if ctrl (.clk(clk), .rst_n(rst_n));
-  abt_faultq_if faultq (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) fe_fault (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) dsc_fault (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) miss_fault (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) data_fault (.clk(clk), .rst_n(rst_n));
+  abt_axi_rd_if dsc_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_dsc_side_if dsc_side (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_line_if line (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_xlate_if xlate (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_warp_if warp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_ctrl_if ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_faultq_if faultq (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) fe_fault (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) dsc_fault (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) miss_fault (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) data_fault (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Event pulses per unit
-  logic [ERR_COUNTERS-1:0]  fe_err;
-  logic [ERR_COUNTERS-1:0]  dsc_err;
-  logic [ERR_COUNTERS-1:0]  tag_err;
-  logic [ERR_COUNTERS-1:0]  miss_err;
-  logic [ERR_COUNTERS-1:0]  utlb_err;
-  logic [ERR_COUNTERS-1:0]  data_err;
-  logic [ERR_COUNTERS-1:0]  fault_err;
+  logic [ ERR_COUNTERS-1:0] fe_err;
+  logic [ ERR_COUNTERS-1:0] dsc_err;
+  logic [ ERR_COUNTERS-1:0] tag_err;
+  logic [ ERR_COUNTERS-1:0] miss_err;
+  logic [ ERR_COUNTERS-1:0] utlb_err;
+  logic [ ERR_COUNTERS-1:0] data_err;
+  logic [ ERR_COUNTERS-1:0] fault_err;
   logic [PERF_COUNTERS-1:0] fe_perf;
   logic [PERF_COUNTERS-1:0] tag_perf;
   logic [PERF_COUNTERS-1:0] miss_perf;

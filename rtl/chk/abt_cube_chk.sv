@@ -33,13 +33,13 @@ module abt_cube_chk
     status_e  status;
   } order_t;
 
-  logic             in_fire;
-  logic             out_fire;
-  order_t           order [DEPTH];
-  logic [PTR_W-1:0] write_ptr;
-  logic [PTR_W-1:0] read_ptr;
-  logic [PTR_W:0]   count;
-  order_t           head;
+  logic               in_fire;
+  logic               out_fire;
+  order_t             order     [DEPTH];
+  logic   [PTR_W-1:0] write_ptr;
+  logic   [PTR_W-1:0] read_ptr;
+  logic   [  PTR_W:0] count;
+  order_t             head;
 
   assign in_fire = in_valid && in_ready;
   assign out_fire = out_valid && out_ready;
@@ -53,7 +53,12 @@ module abt_cube_chk
       count <= '0;
     end else begin
       if (in_fire) begin
-        order[write_ptr] <= '{id: in_data.req.id, op: in_data.req.op, null_quad: in_data.req.null_quad, status: in_data.req.status};
+        order[write_ptr] <= '{
+            id: in_data.req.id,
+            op: in_data.req.op,
+            null_quad: in_data.req.null_quad,
+            status: in_data.req.status
+        };
         write_ptr <= write_ptr + 1'b1;
       end
       if (out_fire) begin
@@ -63,33 +68,45 @@ module abt_cube_chk
     end
   end
 
-  a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 
-  a_ready_known: assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(in_ready) && !$isunknown(out_valid));
+  a_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      in_ready
+  ) && !$isunknown(
+      out_valid
+  ));
 
   // Twenty register stages and the two skid entries hold at most 22 quads
-  a_in_flight: assert property (@(posedge clk) disable iff (!rst_n)
-      count <= (PTR_W + 1)'(22));
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= (PTR_W + 1)'(22));
 
   // A quad enters a shorter path only behind empty longer paths, and never a cube quad
-  a_short_behind_empty_long: assert property (@(posedge clk) disable iff (!rst_n)
+  a_short_behind_empty_long :
+  assert property (@(posedge clk) disable iff (!rst_n)
       in_fire && take_short |-> !long_busy && !entry_cube);
 
-  a_direct_behind_empty_paths: assert property (@(posedge clk) disable iff (!rst_n)
+  a_direct_behind_empty_paths :
+  assert property (@(posedge clk) disable iff (!rst_n)
       in_fire && take_direct |-> !long_busy && !short_busy && !entry_cube && !entry_from_diff);
 
-  a_one_path: assert property (@(posedge clk) disable iff (!rst_n)
-      !(take_short && take_direct));
+  a_one_path :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_short && take_direct));
 
-  a_one_exit: assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({direct_exit, short_exit, long_exit}));
+  a_one_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {direct_exit, short_exit, long_exit}
+  ));
 
-  a_no_spurious_output: assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> count != '0);
+  a_no_spurious_output :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0);
 
-  a_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> out_data.id == head.id && out_data.op == head.op
           && out_data.null_quad == head.null_quad && out_data.status == head.status);
 
@@ -99,28 +116,44 @@ module abt_cube_chk
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Inputs are cleaned and NaN differences read as +0.0, so no NaN reaches LOD
-    a_no_nan: assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid |-> !is_nan(out_data.lane[lane].s[FP32_W-2:0]) && !is_nan(out_data.lane[lane].t[FP32_W-2:0])
-            && !is_nan(out_data.lane[lane].lod[FP32_W-2:0]) && !is_nan(out_data.lane[lane].dsdx[FP32_W-2:0])
-            && !is_nan(out_data.lane[lane].dtdx[FP32_W-2:0]) && !is_nan(out_data.lane[lane].dsdy[FP32_W-2:0])
-            && !is_nan(out_data.lane[lane].dtdy[FP32_W-2:0]));
+    a_no_nan :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !is_nan(
+        out_data.lane[lane].s[FP32_W-2:0]
+    ) && !is_nan(
+        out_data.lane[lane].t[FP32_W-2:0]
+    ) && !is_nan(
+        out_data.lane[lane].lod[FP32_W-2:0]
+    ) && !is_nan(
+        out_data.lane[lane].dsdx[FP32_W-2:0]
+    ) && !is_nan(
+        out_data.lane[lane].dtdx[FP32_W-2:0]
+    ) && !is_nan(
+        out_data.lane[lane].dsdy[FP32_W-2:0]
+    ) && !is_nan(
+        out_data.lane[lane].dtdy[FP32_W-2:0]
+    ));
 
-    a_layer_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_layer_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && out_data.tex.view != VIEW_CUBE |-> out_data.lane[lane].layer <= out_data.tex.layers_m1);
 
-    a_layer_face: assert property (@(posedge clk) disable iff (!rst_n)
+    a_layer_face :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && out_data.tex.view == VIEW_CUBE && !out_data.null_quad && out_data.status == STATUS_OK |->
             out_data.lane[lane].layer <= LAYER_W'(5));
 
-    a_layer_2d: assert property (@(posedge clk) disable iff (!rst_n)
+    a_layer_2d :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && out_data.tex.view == VIEW_2D |-> out_data.lane[lane].layer == '0);
 
-    a_explicit_no_derivatives: assert property (@(posedge clk) disable iff (!rst_n)
+    a_explicit_no_derivatives :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && out_data.op == OP_SAMPLE_LOD && out_data.tex.view != VIEW_CUBE |->
             out_data.lane[lane].dsdx == '0 && out_data.lane[lane].dtdx == '0
             && out_data.lane[lane].dsdy == '0 && out_data.lane[lane].dtdy == '0);
 
-    a_coarse_shared: assert property (@(posedge clk) disable iff (!rst_n)
+    a_coarse_shared :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && (out_data.op == OP_SAMPLE || out_data.op == OP_SAMPLE_BIAS) && out_data.tex.view != VIEW_CUBE |->
             out_data.lane[lane].dsdx == out_data.lane[0].dsdx && out_data.lane[lane].dtdx == out_data.lane[0].dtdx
             && out_data.lane[lane].dsdy == out_data.lane[0].dsdy && out_data.lane[lane].dtdy == out_data.lane[0].dtdy);

@@ -2,29 +2,29 @@
 module abt_data_chk
   import abt_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  pass_valid,
-    input logic                                  pass_ready,
-    input pass_raw_t                             pass_data,
-    input logic                                  fault_valid,
-    input logic                                  fault_ready,
-    input fault_rec_t                            fault_data,
-    input logic                                  refetch_valid,
-    input logic                                  refetch_ready,
-    input logic [SLOT_W-1:0]                     refetch_slot,
-    input logic                                  refetch_va_bad,
-    input logic                                  watch_valid,
-    input logic                                  rd_valid,
-    input logic                                  rd_advance,
-    input logic                                  retire,
-    input logic                                  rewind,
-    input logic                                  check_valid,
-    input logic                                  issue,
-    input logic                                  payload_bad,
-    input logic [TAG_BANKS-1:0]                  line_valid,
-    input texel_ref_t [TEXELS_PER_PASS-1:0]      head_texel,
-    input logic [DATA_BANKS-1:0][TAG_BANK_W-1:0] bank_line
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             pass_valid,
+    input logic                                             pass_ready,
+    input pass_raw_t                                        pass_data,
+    input logic                                             fault_valid,
+    input logic                                             fault_ready,
+    input fault_rec_t                                       fault_data,
+    input logic                                             refetch_valid,
+    input logic                                             refetch_ready,
+    input logic       [         SLOT_W-1:0]                 refetch_slot,
+    input logic                                             refetch_va_bad,
+    input logic                                             watch_valid,
+    input logic                                             rd_valid,
+    input logic                                             rd_advance,
+    input logic                                             retire,
+    input logic                                             rewind,
+    input logic                                             check_valid,
+    input logic                                             issue,
+    input logic                                             payload_bad,
+    input logic       [      TAG_BANKS-1:0]                 line_valid,
+    input texel_ref_t [TEXELS_PER_PASS-1:0]                 head_texel,
+    input logic       [     DATA_BANKS-1:0][TAG_BANK_W-1:0] bank_line
 );
   // Longest wait on a refetch. Memory answers within a few hundred clocks, so this is only
   // reached when nothing will ever end the wait.
@@ -45,7 +45,7 @@ module abt_data_chk
       rewound_q <= 1'b0;
     end else begin
       request_wait_q <= (refetch_valid && !refetch_ready) ? request_wait_q + 1'b1 : '0;
-      watch_wait_q <= watch_valid ? watch_wait_q + 1'b1 : '0;
+      watch_wait_q   <= watch_valid ? watch_wait_q + 1'b1 : '0;
       if (rewind) begin
         rewound_q <= 1'b1;
       end else if (issue) begin
@@ -57,39 +57,51 @@ module abt_data_chk
 
   // Every wait on a refetch ends: the entry takes the request, the line leaves READY, and the
   // rewound entry is read again
-  a_refetch_taken: assert property (@(posedge clk) disable iff (!rst_n)
-      request_wait_q < WAIT_W'(WATCHDOG));
-  a_watch_ends: assert property (@(posedge clk) disable iff (!rst_n)
-      watch_wait_q < WAIT_W'(WATCHDOG));
-  a_rewound_read: assert property (@(posedge clk) disable iff (!rst_n)
-      reread_wait_q < WAIT_W'(WATCHDOG));
+  a_refetch_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) request_wait_q < WAIT_W'(WATCHDOG));
+  a_watch_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_wait_q < WAIT_W'(WATCHDOG));
+  a_rewound_read :
+  assert property (@(posedge clk) disable iff (!rst_n) reread_wait_q < WAIT_W'(WATCHDOG));
   // Outputs hold while stalled
-  a_pass_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (pass_valid && !pass_ready) |=> (pass_valid && $stable(pass_data)));
-  a_fault_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (fault_valid && !fault_ready) |=> (fault_valid && $stable(fault_data)));
-  a_refetch_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pass_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pass_valid && !pass_ready) |=> (pass_valid && $stable(
+      pass_data
+  )));
+  a_fault_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fault_valid && !fault_ready) |=> (fault_valid && $stable(
+      fault_data
+  )));
+  a_refetch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (refetch_valid && !refetch_ready)
-      |=> (refetch_valid && $stable(refetch_slot) && $stable(refetch_va_bad)));
+      |=> (refetch_valid && $stable(
+      refetch_slot
+  ) && $stable(
+      refetch_va_bad
+  )));
 
   // One refetch at a time, and nothing read while it is outstanding
-  a_rewind_idle: assert property (@(posedge clk) disable iff (!rst_n)
-      rewind |-> (!refetch_valid && !watch_valid));
-  a_issue_idle: assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> (!refetch_valid && !watch_valid));
+  a_rewind_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rewind |-> (!refetch_valid && !watch_valid));
+  a_issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (!refetch_valid && !watch_valid));
 
   // FIFO read side
-  a_advance_valid: assert property (@(posedge clk) disable iff (!rst_n)
-      rd_advance |-> rd_valid);
-  a_retire_checked: assert property (@(posedge clk) disable iff (!rst_n)
-      (retire || rewind) |-> check_valid);
-  a_retire_or_rewind: assert property (@(posedge clk) disable iff (!rst_n)
-      !(retire && rewind));
+  a_advance_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_advance |-> rd_valid);
+  a_retire_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) (retire || rewind) |-> check_valid);
+  a_retire_or_rewind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(retire && rewind));
 
   // Every data bank of a sub-pass belongs to one of its lines; border and corner
   // texels take no line
   for (genvar texel = 0; texel < TEXELS_PER_PASS; texel++) begin : g_texel
-    a_bank_one_line: assert property (@(posedge clk) disable iff (!rst_n)
+    a_bank_one_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (issue && !payload_bad && head_texel[texel].valid && !head_texel[texel].border
          && !head_texel[texel].corner)
         |-> (bank_line[head_texel[texel].bank] == head_texel[texel].line

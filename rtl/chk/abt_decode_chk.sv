@@ -14,19 +14,24 @@ module abt_decode_chk
 );
 
   // Output holds while stalled
-  a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (out_valid && !out_ready) |=> (out_valid && $stable(out_data)));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_valid && !out_ready) |=> (out_valid && $stable(
+      out_data
+  )));
 
   // Input is taken whenever the output can move
-  a_in_ready: assert property (@(posedge clk) disable iff (!rst_n)
-      (!out_valid || out_ready) |-> in_ready);
+  a_in_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (!out_valid || out_ready) |-> in_ready);
 
   // Nothing is lost between the registers
-  a_pass_through: assert property (@(posedge clk) disable iff (!rst_n)
-      (in_valid && in_ready) |=> held_valid);
-  a_held_moves: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pass_through :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_valid && in_ready) |=> held_valid);
+  a_held_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (held_valid && (!out_valid || out_ready)) |=> picked_valid);
-  a_picked_moves: assert property (@(posedge clk) disable iff (!rst_n)
+  a_picked_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (picked_valid && (!out_valid || out_ready)) |=> out_valid);
 
 endmodule

@@ -3,95 +3,119 @@ module abt_dsc_chk
   import abt_pkg::*;
   import abt_dsc_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               in_valid,
-    input logic                               in_ready,
-    input logic                               out_valid,
-    input logic                               out_ready,
-    input quad_dsc_t                          out_data,
-    input logic                               fault_valid,
-    input logic                               fault_ready,
-    input fault_rec_t                         fault_data,
-    input logic                               ar_valid,
-    input logic                               ar_ready,
-    input logic [AXI_ID_W-1:0]                ar_id,
-    input logic [AXI_ADDR_W-1:0]              ar_addr,
-    input logic [7:0]                         ar_len,
-    input logic                               unpin_valid,
-    input logic [DSC_ENTRY_W-1:0]             unpin_desc_entry,
-    input logic [DSC_ENTRY_W-1:0]             unpin_samp_entry,
-    input logic [DSC_ENTRIES-1:0][8:0]        desc_pins,
-    input logic [DSC_ENTRIES-1:0][8:0]        samp_pins,
-    input logic [DSC_ENTRIES-1:0]             desc_pin_up,
-    input logic [DSC_ENTRIES-1:0]             samp_pin_up,
-    input logic                               desc_start,
-    input logic                               samp_start,
-    input logic [DSC_ENTRIES-1:0]             desc_filling,
-    input logic [DSC_ENTRIES-1:0]             samp_filling,
-    input logic [DSC_ENTRIES-1:0]             desc_valid,
-    input logic [DSC_ENTRIES-1:0]             samp_valid,
-    input logic [DSC_ENTRY_W-1:0]             desc_victim,
-    input logic [DSC_ENTRY_W-1:0]             samp_victim,
-    input logic                               look_go,
-    input logic                               ram_write_desc,
-    input logic                               ram_write_samp,
-    input logic                               border_fault_push,
-    input logic                               border_fault_ready
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              in_valid,
+    input logic                              in_ready,
+    input logic                              out_valid,
+    input logic                              out_ready,
+    input quad_dsc_t                         out_data,
+    input logic                              fault_valid,
+    input logic                              fault_ready,
+    input fault_rec_t                        fault_data,
+    input logic                              ar_valid,
+    input logic                              ar_ready,
+    input logic       [   AXI_ID_W-1:0]      ar_id,
+    input logic       [ AXI_ADDR_W-1:0]      ar_addr,
+    input logic       [            7:0]      ar_len,
+    input logic                              unpin_valid,
+    input logic       [DSC_ENTRY_W-1:0]      unpin_desc_entry,
+    input logic       [DSC_ENTRY_W-1:0]      unpin_samp_entry,
+    input logic       [DSC_ENTRIES-1:0][8:0] desc_pins,
+    input logic       [DSC_ENTRIES-1:0][8:0] samp_pins,
+    input logic       [DSC_ENTRIES-1:0]      desc_pin_up,
+    input logic       [DSC_ENTRIES-1:0]      samp_pin_up,
+    input logic                              desc_start,
+    input logic                              samp_start,
+    input logic       [DSC_ENTRIES-1:0]      desc_filling,
+    input logic       [DSC_ENTRIES-1:0]      samp_filling,
+    input logic       [DSC_ENTRIES-1:0]      desc_valid,
+    input logic       [DSC_ENTRIES-1:0]      samp_valid,
+    input logic       [DSC_ENTRY_W-1:0]      desc_victim,
+    input logic       [DSC_ENTRY_W-1:0]      samp_victim,
+    input logic                              look_go,
+    input logic                              ram_write_desc,
+    input logic                              ram_write_samp,
+    input logic                              border_fault_push,
+    input logic                              border_fault_ready
 );
 
   // Outputs hold while stalled
-  a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (out_valid && !out_ready) |=> (out_valid && $stable(out_data)));
-  a_fault_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (fault_valid && !fault_ready) |=> (fault_valid && $stable(fault_data)));
-  a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (ar_valid && !ar_ready) |=> (ar_valid && $stable(ar_id) && $stable(ar_addr)));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_valid && !out_ready) |=> (out_valid && $stable(
+      out_data
+  )));
+  a_fault_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fault_valid && !fault_ready) |=> (fault_valid && $stable(
+      fault_data
+  )));
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ar_valid && !ar_ready) |=> (ar_valid && $stable(
+      ar_id
+  ) && $stable(
+      ar_addr
+  )));
 
   // Fetch shape
-  a_ar_shape: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid |-> (ar_len == 8'd0 && ar_addr[5:0] == '0
                     && ((ar_id & ~((ARID_SAMP_FIRST ^ ARID_DESC_FIRST)
                                    | AXI_ID_W'(DSC_FETCHES - 1))) == ARID_DESC_FIRST)));
 
   // Quads that fail leave as null DESC_ERROR quads
-  a_error_null: assert property (@(posedge clk) disable iff (!rst_n)
+  a_error_null :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (out_valid && out_data.req.status == STATUS_DESC_ERROR) |-> out_data.req.null_quad);
-  a_empty_null: assert property (@(posedge clk) disable iff (!rst_n)
+  a_empty_null :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (out_valid && out_data.req.id.lane_mask == '0) |-> out_data.req.null_quad);
-  a_fault_kind: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fault_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
       fault_valid |-> ((fault_data.status == STATUS_DESC_ERROR
                         && fault_data.kind <= FAULT_SAMP_INVALID)
                        || (fault_data.status == STATUS_DATA_ERROR
                            && fault_data.kind == FAULT_DATA)));
 
   // Border fault records are never dropped
-  a_border_room: assert property (@(posedge clk) disable iff (!rst_n)
-      border_fault_push |-> border_fault_ready);
+  a_border_room :
+  assert property (@(posedge clk) disable iff (!rst_n) border_fault_push |-> border_fault_ready);
 
   // Pins never wrap and only pinned entries are released
-  a_unpin_desc: assert property (@(posedge clk) disable iff (!rst_n)
+  a_unpin_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
       unpin_valid |-> (desc_pins[unpin_desc_entry] != '0));
-  a_unpin_samp: assert property (@(posedge clk) disable iff (!rst_n)
+  a_unpin_samp :
+  assert property (@(posedge clk) disable iff (!rst_n)
       unpin_valid |-> (samp_pins[unpin_samp_entry] != '0));
-  a_pin_desc_wrap: assert property (@(posedge clk) disable iff (!rst_n)
-      (desc_pin_up != '0) |-> (desc_pins[$clog2(desc_pin_up)] != '1));
-  a_pin_samp_wrap: assert property (@(posedge clk) disable iff (!rst_n)
-      (samp_pin_up != '0) |-> (samp_pins[$clog2(samp_pin_up)] != '1));
+  a_pin_desc_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) (desc_pin_up != '0) |-> (desc_pins[$clog2(
+      desc_pin_up
+  )] != '1));
+  a_pin_samp_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) (samp_pin_up != '0) |-> (samp_pins[$clog2(
+      samp_pin_up
+  )] != '1));
 
   // A victim is never pinned, and fills never collide with lookups
-  a_victim_desc: assert property (@(posedge clk) disable iff (!rst_n)
+  a_victim_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
       desc_start |-> (desc_pins[desc_victim] == '0 && !desc_filling[desc_victim]));
-  a_victim_samp: assert property (@(posedge clk) disable iff (!rst_n)
+  a_victim_samp :
+  assert property (@(posedge clk) disable iff (!rst_n)
       samp_start |-> (samp_pins[samp_victim] == '0 && !samp_filling[samp_victim]));
-  a_filling_desc: assert property (@(posedge clk) disable iff (!rst_n)
-      (desc_filling & desc_valid) == '0);
-  a_filling_samp: assert property (@(posedge clk) disable iff (!rst_n)
-      (samp_filling & samp_valid) == '0);
-  a_fill_alone: assert property (@(posedge clk) disable iff (!rst_n)
+  a_filling_desc :
+  assert property (@(posedge clk) disable iff (!rst_n) (desc_filling & desc_valid) == '0);
+  a_filling_samp :
+  assert property (@(posedge clk) disable iff (!rst_n) (samp_filling & samp_valid) == '0);
+  a_fill_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
       !(look_go && (ram_write_desc || ram_write_samp)));
-  a_in_ready: assert property (@(posedge clk) disable iff (!rst_n)
-      in_ready |-> in_valid);
+  a_in_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> in_valid);
 
 endmodule
 

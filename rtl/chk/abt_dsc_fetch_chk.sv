@@ -3,37 +3,38 @@ module abt_dsc_fetch_chk
   import abt_pkg::*;
   import abt_dsc_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 r_valid,
-    input logic                                 r_ours,
-    input logic                                 r_take,
-    input logic                                 beat_room,
-    input logic                                 desc_start,
-    input logic                                 samp_start,
-    input logic                                 desc_free,
-    input logic                                 samp_free,
-    input logic                                 done,
-    input logic [1:0][DSC_FETCHES-1:0]          slot_busy,
-    input logic [1:0][DSC_FETCHES-1:0]          slot_issue,
-    input logic [1:0][DSC_FETCHES-1:0]          slot_wait
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        r_valid,
+    input logic                        r_ours,
+    input logic                        r_take,
+    input logic                        beat_room,
+    input logic                        desc_start,
+    input logic                        samp_start,
+    input logic                        desc_free,
+    input logic                        samp_free,
+    input logic                        done,
+    input logic [1:0][DSC_FETCHES-1:0] slot_busy,
+    input logic [1:0][DSC_FETCHES-1:0] slot_issue,
+    input logic [1:0][DSC_FETCHES-1:0] slot_wait
 );
 
   // Every returned block belongs to a fetch in flight and finds room
-  a_r_known: assert property (@(posedge clk) disable iff (!rst_n)
-      (r_valid && r_ours) |-> r_take);
-  a_beat_room: assert property (@(posedge clk) disable iff (!rst_n)
-      r_take |-> beat_room);
+  a_r_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (r_valid && r_ours) |-> r_take);
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> beat_room);
 
   // Starts only into free slots, and only busy slots issue or wait
-  a_desc_free: assert property (@(posedge clk) disable iff (!rst_n)
-      desc_start |-> desc_free);
-  a_samp_free: assert property (@(posedge clk) disable iff (!rst_n)
-      samp_start |-> samp_free);
-  a_slot_states: assert property (@(posedge clk) disable iff (!rst_n)
+  a_desc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_start |-> desc_free);
+  a_samp_free :
+  assert property (@(posedge clk) disable iff (!rst_n) samp_start |-> samp_free);
+  a_slot_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
       ((slot_issue | slot_wait) & ~slot_busy) == '0 && (slot_issue & slot_wait) == '0);
-  a_done_busy: assert property (@(posedge clk) disable iff (!rst_n)
-      done |-> (slot_busy != '0));
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (slot_busy != '0));
 
 endmodule
 

@@ -2,44 +2,44 @@
 module abt_fe_chk
   import abt_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  req_valid,
-    input logic [BEAT_W-1:0]                     req_beat,
-    input logic                                  req_credit,
-    input logic                                  quad_valid,
-    input logic                                  quad_ready,
-    input quad_req_t                             quad_data,
-    input logic                                  fault_valid,
-    input logic                                  fault_ready,
-    input fault_rec_t                            fault_data,
-    input logic                                  done_valid,
-    input logic [WARP_SLOT_W-1:0]                done_slot,
-    input logic                                  hold_valid,
-    input logic [WARP_SLOT_W-1:0]                hold_slot,
-    input logic                                  cmd_valid,
-    input logic [WARP_SLOT_W-1:0]                cmd_slot,
-    input logic [WARP_SLOTS-1:0]                 idle,
-    input logic                                  issue,
-    input logic [WARP_SLOT_W-1:0]                free_slot,
-    input logic [WARP_SLOTS-1:0]                 oldest,
-    input logic [WARP_SLOT_W-1:0]                pick_slot,
-    input logic [BEAT_W-1:0]                     pick_beat,
-    input logic [WARP_SLOTS-1:0]                 slot_valid,
-    input logic [WARP_SLOTS-1:0]                 hold,
-    input logic [WARP_SLOTS-1:0][3:0]            accepted,
-    input logic [WARP_SLOTS-1:0][3:0]            pointer,
-    input logic [WARP_SLOTS-1:0][3:0]            inflight,
-    input logic [WARP_SLOTS-1:0][WARP_ID_W-1:0]  slot_warp_id,
-    input logic [WARP_SLOTS-1:0][WARP_SLOTS-1:0] older,
-    input logic [5:0]                            credit_pending,
-    input logic                                  stage_valid,
-    input logic                                  out_in_ready,
-    input logic                                  buffer_valid,
-    input logic                                  buffer_bank,
-    input logic                                  write_bank,
-    input logic                                  read_bank,
-    input logic                                  read_valid
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         req_valid,
+    input logic       [     BEAT_W-1:0]                 req_beat,
+    input logic                                         req_credit,
+    input logic                                         quad_valid,
+    input logic                                         quad_ready,
+    input quad_req_t                                    quad_data,
+    input logic                                         fault_valid,
+    input logic                                         fault_ready,
+    input fault_rec_t                                   fault_data,
+    input logic                                         done_valid,
+    input logic       [WARP_SLOT_W-1:0]                 done_slot,
+    input logic                                         hold_valid,
+    input logic       [WARP_SLOT_W-1:0]                 hold_slot,
+    input logic                                         cmd_valid,
+    input logic       [WARP_SLOT_W-1:0]                 cmd_slot,
+    input logic       [ WARP_SLOTS-1:0]                 idle,
+    input logic                                         issue,
+    input logic       [WARP_SLOT_W-1:0]                 free_slot,
+    input logic       [ WARP_SLOTS-1:0]                 oldest,
+    input logic       [WARP_SLOT_W-1:0]                 pick_slot,
+    input logic       [     BEAT_W-1:0]                 pick_beat,
+    input logic       [ WARP_SLOTS-1:0]                 slot_valid,
+    input logic       [ WARP_SLOTS-1:0]                 hold,
+    input logic       [ WARP_SLOTS-1:0][           3:0] accepted,
+    input logic       [ WARP_SLOTS-1:0][           3:0] pointer,
+    input logic       [ WARP_SLOTS-1:0][           3:0] inflight,
+    input logic       [ WARP_SLOTS-1:0][ WARP_ID_W-1:0] slot_warp_id,
+    input logic       [ WARP_SLOTS-1:0][WARP_SLOTS-1:0] older,
+    input logic       [            5:0]                 credit_pending,
+    input logic                                         stage_valid,
+    input logic                                         out_in_ready,
+    input logic                                         buffer_valid,
+    input logic                                         buffer_bank,
+    input logic                                         write_bank,
+    input logic                                         read_bank,
+    input logic                                         read_valid
 );
 
   // Beat order as the shader must send it
@@ -66,50 +66,62 @@ module abt_fe_chk
   endfunction
 
   // Request protocol
-  a_beat_order: assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |-> (req_beat == next_beat));
-  a_slot_free: assert property (@(posedge clk) disable iff (!rst_n)
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req_beat == next_beat));
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (req_valid && (req_beat == '0)) |-> !slot_valid[free_slot]);
-  a_oldest_onehot: assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(oldest));
-  a_credit_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      credit_pending <= 6'(WARP_SLOTS));
-  a_credit_reset: assert property (@(posedge clk)
-      !rst_n |=> !req_credit);
+  a_oldest_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(oldest));
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_pending <= 6'(WARP_SLOTS));
+  a_credit_reset :
+  assert property (@(posedge clk) !rst_n |=> !req_credit);
 
   // Issue
-  a_issue_accepted: assert property (@(posedge clk) disable iff (!rst_n)
+  a_issue_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
       issue |-> (slot_valid[pick_slot] && !hold[pick_slot] && (pointer[pick_slot] < accepted[pick_slot])));
-  a_issue_same_id: assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> !older_same_id(pick_slot));
-  a_issue_beat: assert property (@(posedge clk) disable iff (!rst_n)
+  a_issue_same_id :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !older_same_id(pick_slot));
+  a_issue_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
       issue |-> (pick_beat == pointer[pick_slot][BEAT_W-1:0]));
-  a_out_room: assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid |-> out_in_ready);
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> out_in_ready);
 
   // Request RAM banks
-  a_buffer_drains: assert property (@(posedge clk) disable iff (!rst_n)
+  a_buffer_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
       buffer_valid |-> !(read_valid && (read_bank == buffer_bank)));
-  a_buffer_no_clash: assert property (@(posedge clk) disable iff (!rst_n)
+  a_buffer_no_clash :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (buffer_valid && req_valid) |-> (write_bank != buffer_bank));
 
   // Warp bookkeeping
-  a_done_inflight: assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> (inflight[done_slot] != '0));
-  a_done_valid_slot: assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> slot_valid[done_slot]);
-  a_inflight_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> (inflight[pick_slot] < 4'(BEATS)));
-  a_hold_valid_slot: assert property (@(posedge clk) disable iff (!rst_n)
-      hold_valid |-> slot_valid[hold_slot]);
-  a_cmd_idle: assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> (inflight[done_slot] != '0));
+  a_done_valid_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> slot_valid[done_slot]);
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (inflight[pick_slot] < 4'(BEATS)));
+  a_hold_valid_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> slot_valid[hold_slot]);
+  a_cmd_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> (slot_valid[cmd_slot] && idle[cmd_slot]));
 
   // Outputs hold while stalled
-  a_quad_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (quad_valid && !quad_ready) |=> (quad_valid && $stable(quad_data)));
-  a_fault_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (fault_valid && !fault_ready) |=> (fault_valid && $stable(fault_data)));
+  a_quad_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (quad_valid && !quad_ready) |=> (quad_valid && $stable(
+      quad_data
+  )));
+  a_fault_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fault_valid && !fault_ready) |=> (fault_valid && $stable(
+      fault_data
+  )));
 
 endmodule
 

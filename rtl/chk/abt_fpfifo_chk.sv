@@ -2,21 +2,21 @@
 module abt_fpfifo_chk
   import abt_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     push,
-    input logic [FPFIFO_PTR_W:0]    write_ptr,
-    input logic [FPFIFO_PTR_W:0]    retire_ptr,
-    input logic [FPFIFO_PTR_W:0]    read_ptr,
-    input logic [FPFIFO_PTR_W:0]    fetch_ptr,
-    input logic [1:0]               buffer_count,
-    input logic                     rd_valid,
-    input fp_entry_t                rd_entry,
-    input logic                     rd_payload_bad,
-    input logic                     rd_side_repaired,
-    input logic                     rd_advance,
-    input logic                     retire,
-    input logic                     rewind
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       push,
+    input logic      [FPFIFO_PTR_W:0] write_ptr,
+    input logic      [FPFIFO_PTR_W:0] retire_ptr,
+    input logic      [FPFIFO_PTR_W:0] read_ptr,
+    input logic      [FPFIFO_PTR_W:0] fetch_ptr,
+    input logic      [           1:0] buffer_count,
+    input logic                       rd_valid,
+    input fp_entry_t                  rd_entry,
+    input logic                       rd_payload_bad,
+    input logic                       rd_side_repaired,
+    input logic                       rd_advance,
+    input logic                       retire,
+    input logic                       rewind
 );
   logic [FPFIFO_PTR_W:0] stored;
   logic [FPFIFO_PTR_W:0] unretired;
@@ -27,22 +27,30 @@ module abt_fpfifo_chk
   assign fetched = fetch_ptr - retire_ptr;
 
   // Pointer order: retire, read, fetch, write
-  a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
-      stored <= (FPFIFO_PTR_W + 1)'(FPFIFO_DEPTH));
-  a_read_order: assert property (@(posedge clk) disable iff (!rst_n)
-      unretired <= fetched && fetched <= stored);
-  a_buffer_depth: assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_count <= 2'd2);
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) stored <= (FPFIFO_PTR_W + 1)'(FPFIFO_DEPTH));
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) unretired <= fetched && fetched <= stored);
+  a_buffer_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_count <= 2'd2);
 
   // Read side
-  a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n)
-      rd_advance |-> rd_valid);
-  a_retire_behind_read: assert property (@(posedge clk) disable iff (!rst_n)
-      retire |-> (read_ptr != retire_ptr));
-  a_head_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_advance |-> rd_valid);
+  a_retire_behind_read :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> (read_ptr != retire_ptr));
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (rd_valid && !rd_advance && !rewind)
-      |=> (rd_valid && $stable(rd_entry) && $stable(rd_payload_bad) && $stable(rd_side_repaired)));
-  a_push_room: assert property (@(posedge clk) disable iff (!rst_n)
+      |=> (rd_valid && $stable(
+      rd_entry
+  ) && $stable(
+      rd_payload_bad
+  ) && $stable(
+      rd_side_repaired
+  )));
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
       push |-> (stored != (FPFIFO_PTR_W + 1)'(FPFIFO_DEPTH)));
 endmodule
 

@@ -23,14 +23,14 @@ module abt_lod_chk
     status_e  status;
   } order_t;
 
-  logic             in_fire;
-  logic             out_fire;
-  order_t           order [DEPTH];
-  logic [PTR_W-1:0] write_ptr;
-  logic [PTR_W-1:0] read_ptr;
-  logic [PTR_W:0]   count;
-  order_t           head;
-  logic             usable;
+  logic               in_fire;
+  logic               out_fire;
+  order_t             order     [DEPTH];
+  logic   [PTR_W-1:0] write_ptr;
+  logic   [PTR_W-1:0] read_ptr;
+  logic   [  PTR_W:0] count;
+  order_t             head;
+  logic               usable;
 
   assign in_fire = in_valid && in_ready;
   assign out_fire = out_valid && out_ready;
@@ -45,7 +45,11 @@ module abt_lod_chk
       count <= '0;
     end else begin
       if (in_fire) begin
-        order[write_ptr] <= '{id: in_data.id, null_quad: in_data.null_quad, status: in_data.status};
+        order[write_ptr] <= '{
+            id: in_data.id,
+            null_quad: in_data.null_quad,
+            status: in_data.status
+        };
         write_ptr <= write_ptr + 1'b1;
       end
       if (out_fire) begin
@@ -55,48 +59,64 @@ module abt_lod_chk
     end
   end
 
-  a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 
-  a_ready_known: assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(in_ready) && !$isunknown(out_valid));
+  a_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      in_ready
+  ) && !$isunknown(
+      out_valid
+  ));
 
   // Five register stages and the two skid entries hold at most seven quads
-  a_in_flight: assert property (@(posedge clk) disable iff (!rst_n)
-      count <= (PTR_W + 1)'(7));
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= (PTR_W + 1)'(7));
 
-  a_no_spurious_output: assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> count != '0);
+  a_no_spurious_output :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0);
 
-  a_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> out_data.id == head.id && out_data.null_quad == head.null_quad && out_data.status == head.status);
 
-  a_max_probes_range: assert property (@(posedge clk) disable iff (!rst_n)
+  a_max_probes_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> out_data.max_probes >= PROBE_W'(1) && out_data.max_probes <= PROBE_W'(MAX_ANISO));
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    a_active_rule: assert property (@(posedge clk) disable iff (!rst_n)
+    a_active_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid |-> out_data.lane[lane].active == (usable && out_data.id.lane_mask[lane]));
 
-    a_inactive_zero: assert property (@(posedge clk) disable iff (!rst_n)
+    a_inactive_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && !out_data.lane[lane].active |-> out_data.lane[lane] == '0);
 
-    a_probes_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_probes_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && out_data.lane[lane].active |->
             out_data.lane[lane].probes >= PROBE_W'(1) && out_data.lane[lane].probes <= out_data.max_probes
             && out_data.lane[lane].probes <= out_data.samp.max_aniso);
 
-    a_single_probe_no_step: assert property (@(posedge clk) disable iff (!rst_n)
+    a_single_probe_no_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && out_data.lane[lane].probes == PROBE_W'(1) |->
             out_data.lane[lane].probe_ds == '0 && out_data.lane[lane].probe_dt == '0);
 
-    a_level_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_level_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid |-> out_data.lane[lane].level <= out_data.tex.levels_m1);
 
-    a_blend_rule: assert property (@(posedge clk) disable iff (!rst_n)
+    a_blend_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid |-> out_data.lane[lane].blend == (out_data.lane[lane].level_frac != '0));
 
-    a_blend_linear_only: assert property (@(posedge clk) disable iff (!rst_n)
+    a_blend_linear_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
         out_valid && out_data.lane[lane].blend |->
             out_data.samp.mip_mode == MIP_LINEAR && out_data.lane[lane].level < out_data.tex.levels_m1);
   end

@@ -2,49 +2,49 @@
 module abt_miss_chk
   import abt_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    arvalid,
-    input logic                    arready,
-    input logic [AXI_ID_W-1:0]     arid,
-    input logic [AXI_ADDR_W-1:0]   araddr,
-    input logic [7:0]              arlen,
-    input logic [2:0]              arsize,
-    input logic [1:0]              arburst,
-    input logic                    rvalid,
-    input logic                    rready,
-    input logic [AXI_ID_W-1:0]     rid,
-    input logic                    rlast,
-    input logic                    client_ar_valid,
-    input logic                    client_ar_ready,
-    input logic [AXI_ID_W-1:0]     client_ar_id,
-    input logic [AXI_ADDR_W-1:0]   client_ar_addr,
-    input logic [7:0]              client_ar_len,
-    input logic                    client_r_valid,
-    input logic [1:0]              client_r_id_top,
-    input logic                    xlate_req_valid,
-    input logic                    xlate_req_ready,
-    input logic [7:0]              xlate_req_id,
-    input logic [VPN_W-1:0]        xlate_req_vpn,
-    input logic                    xlate_rsp_valid,
-    input logic [7:0]              xlate_rsp_id,
-    input logic                    alloc_valid,
-    input logic                    alloc_ready,
-    input logic                    alloc_spare,
-    input logic [SLOT_W-1:0]       alloc_slot,
-    input logic [FILL_ENTRIES-1:0] entry_free,
-    input logic [$clog2(FILL_ENTRIES):0] free_count,
-    input logic                    update_valid,
-    input logic [SLOT_W-1:0]       update_slot,
-    input line_state_e             update_state,
-    input logic                    fill_valid,
-    input logic [SLOT_W-1:0]       fill_slot,
-    input logic                    refetch_valid,
-    input logic                    refetch_ready,
-    input logic [SLOT_W-1:0]       refetch_slot,
-    input logic                    fault_valid,
-    input logic                    fault_ready,
-    input fault_rec_t              fault_data
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 arvalid,
+    input logic                                 arready,
+    input logic        [          AXI_ID_W-1:0] arid,
+    input logic        [        AXI_ADDR_W-1:0] araddr,
+    input logic        [                   7:0] arlen,
+    input logic        [                   2:0] arsize,
+    input logic        [                   1:0] arburst,
+    input logic                                 rvalid,
+    input logic                                 rready,
+    input logic        [          AXI_ID_W-1:0] rid,
+    input logic                                 rlast,
+    input logic                                 client_ar_valid,
+    input logic                                 client_ar_ready,
+    input logic        [          AXI_ID_W-1:0] client_ar_id,
+    input logic        [        AXI_ADDR_W-1:0] client_ar_addr,
+    input logic        [                   7:0] client_ar_len,
+    input logic                                 client_r_valid,
+    input logic        [                   1:0] client_r_id_top,
+    input logic                                 xlate_req_valid,
+    input logic                                 xlate_req_ready,
+    input logic        [                   7:0] xlate_req_id,
+    input logic        [             VPN_W-1:0] xlate_req_vpn,
+    input logic                                 xlate_rsp_valid,
+    input logic        [                   7:0] xlate_rsp_id,
+    input logic                                 alloc_valid,
+    input logic                                 alloc_ready,
+    input logic                                 alloc_spare,
+    input logic        [            SLOT_W-1:0] alloc_slot,
+    input logic        [      FILL_ENTRIES-1:0] entry_free,
+    input logic        [$clog2(FILL_ENTRIES):0] free_count,
+    input logic                                 update_valid,
+    input logic        [            SLOT_W-1:0] update_slot,
+    input line_state_e                          update_state,
+    input logic                                 fill_valid,
+    input logic        [            SLOT_W-1:0] fill_slot,
+    input logic                                 refetch_valid,
+    input logic                                 refetch_ready,
+    input logic        [            SLOT_W-1:0] refetch_slot,
+    input logic                                 fault_valid,
+    input logic                                 fault_ready,
+    input fault_rec_t                           fault_data
 );
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned REQUESTERS = 256;
@@ -55,13 +55,13 @@ module abt_miss_chk
   logic                   r_fire;
   logic                   xlate_req_fire;
   logic                   alloc_fire;
-  logic [IDS-1:0]         burst_open_q;
-  logic [8:0]             beats_left_q[IDS];
-  logic [REQUESTERS-1:0]  asked_q;
+  logic [        IDS-1:0] burst_open_q;
+  logic [            8:0] beats_left_q         [IDS];
+  logic [ REQUESTERS-1:0] asked_q;
   logic [CACHE_LINES-1:0] busy_q;
   logic                   line_id;
   logic                   refetch_open_q;
-  logic [SLOT_W-1:0]      refetch_taken_slot_q;
+  logic [     SLOT_W-1:0] refetch_taken_slot_q;
 
   assign ar_fire = arvalid && arready;
   assign r_fire = rvalid && rready;
@@ -124,71 +124,109 @@ module abt_miss_chk
   end
 
   // AR channel
-  a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (arvalid && !arready) |=> (arvalid && $stable(arid) && $stable(araddr) && $stable(arlen)
-                                 && $stable(arsize) && $stable(arburst)));
-  a_ar_size: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arvalid && !arready) |=> (arvalid && $stable(
+      arid
+  ) && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ) && $stable(
+      arsize
+  ) && $stable(
+      arburst
+  )));
+  a_ar_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
       arvalid |-> ((arsize == SIZE_64B) && (arburst == BURST_INCR)));
-  a_ar_line: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (arvalid && line_id) |-> ((arlen == 8'd1) && (araddr[LINE_OFS_W-1:0] == '0)));
-  a_ar_id_map: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_id_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
       arvalid |-> (line_id || (arid[AXI_ID_W-1 -: 2] == 2'b11)));
-  a_ar_id_free: assert property (@(posedge clk) disable iff (!rst_n)
-      ar_fire |-> !burst_open_q[arid]);
+  a_ar_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !burst_open_q[arid]);
 
   // R channel
-  a_r_owed: assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire |-> burst_open_q[rid]);
-  a_r_last: assert property (@(posedge clk) disable iff (!rst_n)
+  a_r_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> burst_open_q[rid]);
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
       r_fire |-> (rlast == (beats_left_q[rid] == 9'd1)));
-  a_rready: assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> rready);
-  a_axi_reset: assert property (@(posedge clk)
-      !rst_n |=> (!arvalid && !rready));
-  a_client_r_id: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> rready);
+  a_axi_reset :
+  assert property (@(posedge clk) !rst_n |=> (!arvalid && !rready));
+  a_client_r_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
       client_r_valid |-> (client_r_id_top == 2'b11));
 
   // Descriptor client
-  a_client_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (client_ar_valid && !client_ar_ready) |=> (client_ar_valid && $stable(client_ar_id)
-                                                 && $stable(client_ar_addr) && $stable(client_ar_len)));
+  a_client_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (client_ar_valid && !client_ar_ready) |=> (client_ar_valid && $stable(
+      client_ar_id
+  ) && $stable(
+      client_ar_addr
+  ) && $stable(
+      client_ar_len
+  )));
 
   // Translation requests
-  a_xlate_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (xlate_req_valid && !xlate_req_ready) |=> (xlate_req_valid && $stable(xlate_req_id)
-                                                 && $stable(xlate_req_vpn)));
-  a_xlate_id_free: assert property (@(posedge clk) disable iff (!rst_n)
-      xlate_req_fire |-> !asked_q[xlate_req_id]);
-  a_xlate_rsp_owed: assert property (@(posedge clk) disable iff (!rst_n)
-      xlate_rsp_valid |-> asked_q[xlate_rsp_id]);
+  a_xlate_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (xlate_req_valid && !xlate_req_ready) |=> (xlate_req_valid && $stable(
+      xlate_req_id
+  ) && $stable(
+      xlate_req_vpn
+  )));
+  a_xlate_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_req_fire |-> !asked_q[xlate_req_id]);
+  a_xlate_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_rsp_valid |-> asked_q[xlate_rsp_id]);
 
   // Lines: a fill or refetch owns its slot from allocation or PENDING until READY or ERROR
-  a_alloc_idle_slot: assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_fire |-> !busy_q[alloc_slot]);
+  a_alloc_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !busy_q[alloc_slot]);
 
   // Free entry count and the promise the tag stage claims victims on
-  a_free_count: assert property (@(posedge clk) disable iff (!rst_n)
-      free_count == ($clog2(FILL_ENTRIES) + 1)'($countones(entry_free)));
-  a_alloc_ready_free: assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_ready == (free_count != '0));
-  a_spare_kept: assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_spare |=> alloc_ready);
-  a_ready_kept: assert property (@(posedge clk) disable iff (!rst_n)
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == ($clog2(
+      FILL_ENTRIES
+  ) + 1)'($countones(
+      entry_free
+  )));
+  a_alloc_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_ready == (free_count != '0));
+  a_spare_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_spare |=> alloc_ready);
+  a_ready_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (alloc_ready && !alloc_valid) |=> alloc_ready);
-  a_fill_owned: assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid |-> busy_q[fill_slot]);
-  a_update_owned: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fill_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> busy_q[fill_slot]);
+  a_update_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (update_valid && (update_state != LINE_PENDING))
       |-> (busy_q[update_slot]
            || (refetch_open_q && update_slot == refetch_taken_slot_q && update_state == LINE_ERROR)));
-  a_update_state: assert property (@(posedge clk) disable iff (!rst_n)
+  a_update_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |-> (update_state != LINE_INVALID));
-  a_refetch_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (refetch_valid && !refetch_ready) |=> (refetch_valid && $stable(refetch_slot)));
+  a_refetch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (refetch_valid && !refetch_ready) |=> (refetch_valid && $stable(
+      refetch_slot
+  )));
 
   // Fault records
-  a_fault_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (fault_valid && !fault_ready) |=> (fault_valid && $stable(fault_data)));
+  a_fault_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fault_valid && !fault_ready) |=> (fault_valid && $stable(
+      fault_data
+  )));
 
 endmodule
 
@@ -212,7 +250,7 @@ bind abt_miss abt_miss_chk u_chk (
     .client_ar_addr(client.ar_addr),
     .client_ar_len(client.ar_len),
     .client_r_valid(client.r_valid),
-    .client_r_id_top(client.r_id[AXI_ID_W-1 -: 2]),
+    .client_r_id_top(client.r_id[AXI_ID_W-1-:2]),
     .xlate_req_valid(xlate.req_valid),
     .xlate_req_ready(xlate.req_ready),
     .xlate_req_id(xlate.req_id),

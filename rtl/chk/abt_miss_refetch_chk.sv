@@ -25,7 +25,7 @@ module abt_miss_refetch_chk
   localparam logic [2:0] STATE_DATA = 3'd6;
   localparam logic [2:0] STATE_CLOSE = 3'd7;
 
-  logic [2:0]        state_last_q;
+  logic [       2:0] state_last_q;
   logic [WAIT_W-1:0] stay_q;
 
   always_ff @(posedge clk) begin
@@ -39,30 +39,38 @@ module abt_miss_refetch_chk
   end
 
   // One watchdog per waiting state
-  a_owner_wait: assert property (@(posedge clk) disable iff (!rst_n)
+  a_owner_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (state == STATE_OWNER) |-> stay_q < WAIT_W'(WATCHDOG));
-  a_xlate_wait: assert property (@(posedge clk) disable iff (!rst_n)
+  a_xlate_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (state == STATE_XLATE) |-> stay_q < WAIT_W'(WATCHDOG));
-  a_response_wait: assert property (@(posedge clk) disable iff (!rst_n)
+  a_response_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (state == STATE_XLATE_WAIT) |-> stay_q < WAIT_W'(WATCHDOG));
-  a_ar_wait: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (state == STATE_AR) |-> stay_q < WAIT_W'(WATCHDOG));
-  a_beat_wait: assert property (@(posedge clk) disable iff (!rst_n)
+  a_beat_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (state == STATE_DATA) |-> stay_q < WAIT_W'(WATCHDOG));
-  a_close_wait: assert property (@(posedge clk) disable iff (!rst_n)
+  a_close_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (state == STATE_CLOSE) |-> stay_q < WAIT_W'(WATCHDOG));
 
   // A lost entry never marks its slot PENDING, and the close ends the entry
-  a_lost_no_pending: assert property (@(posedge clk) disable iff (!rst_n)
-      lost |-> !update_taken);
-  a_close_held: assert property (@(posedge clk) disable iff (!rst_n)
+  a_lost_no_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> !update_taken);
+  a_close_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (close_request && !close_done) |=> close_request);
-  a_request_free: assert property (@(posedge clk) disable iff (!rst_n)
-      request_ready == (state == STATE_FREE));
-  a_request_taken: assert property (@(posedge clk) disable iff (!rst_n)
+  a_request_free :
+  assert property (@(posedge clk) disable iff (!rst_n) request_ready == (state == STATE_FREE));
+  a_request_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (request_valid && request_ready) |=> (state == STATE_OWNER));
-  a_update_owner: assert property (@(posedge clk) disable iff (!rst_n)
-      update_want |-> (state == STATE_OWNER));
+  a_update_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) update_want |-> (state == STATE_OWNER));
 endmodule
 
 bind abt_miss_refetch abt_miss_refetch_chk u_chk (

@@ -2,57 +2,72 @@
 module abt_tag_chk
   import abt_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 entry_valid,
-    input logic                                 entry_ready,
-    input fp_entry_t                            entry_data,
-    input logic                                 alloc_valid,
-    input logic                                 alloc_ready,
-    input logic [SLOT_W-1:0]                    alloc_slot,
-    input logic [LINE_VA_W-1:0]                 alloc_line_va,
-    input logic                                 update_valid,
-    input line_state_e                          update_state,
-    input logic                                 release_valid,
-    input logic [TAG_BANKS-1:0]                 release_line,
-    input logic [TAG_BANKS-1:0][SLOT_W-1:0]     release_slot,
-    input logic                                 texel_inval_go,
-    input logic                                 lookup_valid,
-    input logic [TAG_BANKS-1:0]                 resolved,
-    input logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   set_hit,
-    input logic [TAG_BANKS-1:0]                 bank_lookup,
-    input logic [TAG_BANKS-1:0]                 release_count_zero
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      entry_valid,
+    input logic                                      entry_ready,
+    input fp_entry_t                                 entry_data,
+    input logic                                      alloc_valid,
+    input logic                                      alloc_ready,
+    input logic        [   SLOT_W-1:0]               alloc_slot,
+    input logic        [LINE_VA_W-1:0]               alloc_line_va,
+    input logic                                      update_valid,
+    input line_state_e                               update_state,
+    input logic                                      release_valid,
+    input logic        [TAG_BANKS-1:0]               release_line,
+    input logic        [TAG_BANKS-1:0][  SLOT_W-1:0] release_slot,
+    input logic                                      texel_inval_go,
+    input logic                                      lookup_valid,
+    input logic        [TAG_BANKS-1:0]               resolved,
+    input logic        [TAG_BANKS-1:0][TAG_WAYS-1:0] set_hit,
+    input logic        [TAG_BANKS-1:0]               bank_lookup,
+    input logic        [TAG_BANKS-1:0]               release_count_zero
 );
   // Outputs hold while stalled
-  a_entry_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (entry_valid && !entry_ready) |=> (entry_valid && $stable(entry_data)));
-  a_alloc_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  a_entry_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_valid && !entry_ready) |=> (entry_valid && $stable(
+      entry_data
+  )));
+  a_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
       (alloc_valid && !alloc_ready)
-      |=> (alloc_valid && $stable(alloc_slot) && $stable(alloc_line_va)));
+      |=> (alloc_valid && $stable(
+      alloc_slot
+  ) && $stable(
+      alloc_line_va
+  )));
 
   // A victim is written PENDING before the miss table sees it, so the handover never waits
-  a_alloc_taken: assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> alloc_ready);
+  a_alloc_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_ready);
 
   // Entry slots sit in the bank of their line
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
-    a_entry_slot_bank: assert property (@(posedge clk) disable iff (!rst_n)
+    a_entry_slot_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (entry_valid && entry_data.side.line_valid[bank])
         |-> (entry_data.side.line_slot[bank][SLOT_W-1-:TAG_BANK_W] == TAG_BANK_W'(bank)));
-    a_release_slot_bank: assert property (@(posedge clk) disable iff (!rst_n)
+    a_release_slot_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (release_valid && release_line[bank])
         |-> (release_slot[bank][SLOT_W-1-:TAG_BANK_W] == TAG_BANK_W'(bank)));
-    a_release_underflow: assert property (@(posedge clk) disable iff (!rst_n)
+    a_release_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
         (release_valid && release_line[bank]) |-> !release_count_zero[bank]);
-    a_one_hit: assert property (@(posedge clk) disable iff (!rst_n)
-        bank_lookup[bank] |-> $onehot0(set_hit[bank]));
+    a_one_hit :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_lookup[bank] |-> $onehot0(
+        set_hit[bank]
+    ));
   end
 
-  a_update_state: assert property (@(posedge clk) disable iff (!rst_n)
+  a_update_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |-> (update_state != LINE_INVALID));
 
   // Invalidate only with no lookup half done
-  a_inval_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+  a_inval_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
       texel_inval_go |-> (!alloc_valid && !(lookup_valid && |resolved)));
 endmodule
 
@@ -74,11 +89,17 @@ bind abt_tag abt_tag_chk u_chk (
     .texel_inval_go(ctrl.texel_inval_go),
     .lookup_valid(lookup_valid_q),
     .resolved(resolved_q),
-    .set_hit({g_bank[3].u_bank.set_hit, g_bank[2].u_bank.set_hit,
-              g_bank[1].u_bank.set_hit, g_bank[0].u_bank.set_hit}),
+    .set_hit({
+      g_bank[3].u_bank.set_hit,
+      g_bank[2].u_bank.set_hit,
+      g_bank[1].u_bank.set_hit,
+      g_bank[0].u_bank.set_hit
+    }),
     .bank_lookup(bank_lookup),
-    .release_count_zero({g_bank[3].u_bank.release_count_zero,
-                         g_bank[2].u_bank.release_count_zero,
-                         g_bank[1].u_bank.release_count_zero,
-                         g_bank[0].u_bank.release_count_zero})
+    .release_count_zero({
+      g_bank[3].u_bank.release_count_zero,
+      g_bank[2].u_bank.release_count_zero,
+      g_bank[1].u_bank.release_count_zero,
+      g_bank[0].u_bank.release_count_zero
+    })
 );

@@ -6,13 +6,13 @@ module abt_utlb_chk
     input logic                 rst_n,
     input logic                 req_valid,
     input logic                 req_ready,
-    input logic [7:0]           req_id,
+    input logic [          7:0] req_id,
     input logic                 rsp_valid,
-    input logic [7:0]           rsp_id,
+    input logic [          7:0] rsp_id,
     input logic                 mmu_req_valid,
     input logic                 mmu_req_ready,
     input logic [WALK_ID_W-1:0] mmu_req_id,
-    input logic [VPN_W-1:0]     mmu_req_vpn,
+    input logic [    VPN_W-1:0] mmu_req_vpn,
     input logic                 mmu_rsp_valid,
     input logic                 mmu_rsp_ready,
     input logic [WALK_ID_W-1:0] mmu_rsp_id,
@@ -20,13 +20,13 @@ module abt_utlb_chk
 );
   localparam int unsigned REQUESTERS = 256;
 
-  logic                    req_fire;
-  logic                    mmu_req_fire;
-  logic                    mmu_rsp_fire;
-  logic [REQUESTERS-1:0]   asked_q;
-  logic [WALKS-1:0]        walking_q;
-  logic [VPN_W-1:0]        walk_vpn_q[WALKS];
-  logic                    same_page_walking;
+  logic                  req_fire;
+  logic                  mmu_req_fire;
+  logic                  mmu_rsp_fire;
+  logic [REQUESTERS-1:0] asked_q;
+  logic [     WALKS-1:0] walking_q;
+  logic [     VPN_W-1:0] walk_vpn_q        [WALKS];
+  logic                  same_page_walking;
 
   assign req_fire = req_valid && req_ready;
   assign mmu_req_fire = mmu_req_valid && mmu_req_ready;
@@ -35,7 +35,7 @@ module abt_utlb_chk
   // Requesters waiting for an answer and walks the MMU still owes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      asked_q <= '0;
+      asked_q   <= '0;
       walking_q <= '0;
     end else begin
       if (rsp_valid) begin
@@ -69,28 +69,33 @@ module abt_utlb_chk
   end
 
   // Requesters
-  a_req_id_free: assert property (@(posedge clk) disable iff (!rst_n)
-      req_fire |-> !asked_q[req_id]);
-  a_rsp_once: assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid |-> asked_q[rsp_id]);
+  a_req_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !asked_q[req_id]);
+  a_rsp_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> asked_q[rsp_id]);
 
   // MMU handshakes
-  a_mmu_req_stable: assert property (@(posedge clk) disable iff (!rst_n)
-      (mmu_req_valid && !mmu_req_ready) |=> (mmu_req_valid && $stable(mmu_req_id) && $stable(mmu_req_vpn)));
-  a_walk_id_free: assert property (@(posedge clk) disable iff (!rst_n)
-      mmu_req_fire |-> !walking_q[mmu_req_id]);
-  a_walk_merged: assert property (@(posedge clk) disable iff (!rst_n)
-      mmu_req_fire |-> !same_page_walking);
-  a_walk_rsp_owed: assert property (@(posedge clk) disable iff (!rst_n)
-      mmu_rsp_fire |-> walking_q[mmu_rsp_id]);
-  a_mmu_rsp_ready: assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> mmu_rsp_ready);
-  a_mmu_reset: assert property (@(posedge clk)
-      !rst_n |=> (!mmu_req_valid && !mmu_rsp_ready));
+  a_mmu_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mmu_req_valid && !mmu_req_ready) |=> (mmu_req_valid && $stable(
+      mmu_req_id
+  ) && $stable(
+      mmu_req_vpn
+  )));
+  a_walk_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mmu_req_fire |-> !walking_q[mmu_req_id]);
+  a_walk_merged :
+  assert property (@(posedge clk) disable iff (!rst_n) mmu_req_fire |-> !same_page_walking);
+  a_walk_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) mmu_rsp_fire |-> walking_q[mmu_rsp_id]);
+  a_mmu_rsp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> mmu_rsp_ready);
+  a_mmu_reset :
+  assert property (@(posedge clk) !rst_n |=> (!mmu_req_valid && !mmu_rsp_ready));
 
   // Invalidate
-  a_inval_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-      inval_done |=> !inval_done);
+  a_inval_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) inval_done |=> !inval_done);
 
 endmodule
 

@@ -22,10 +22,22 @@ interface abt_ctrl_if
   // FE to REG: no warp slot in use, for STATUS.IDLE
   logic warps_idle;
 
-  modport regs(output cfg, output texel_inval_pending, output desc_inval_pending,
-               output texel_inval_go, output desc_inval_go, output tlb_inval_req,
-               input warps_idle);
-  modport unit(input cfg, input texel_inval_pending, input desc_inval_pending,
-               input texel_inval_go, input desc_inval_go, input tlb_inval_req,
-               output warps_idle);
+  modport regs(
+      output cfg,
+      output texel_inval_pending,
+      output desc_inval_pending,
+      output texel_inval_go,
+      output desc_inval_go,
+      output tlb_inval_req,
+      input warps_idle
+  );
+  modport unit(
+      input cfg,
+      input texel_inval_pending,
+      input desc_inval_pending,
+      input texel_inval_go,
+      input desc_inval_go,
+      input tlb_inval_req,
+      output warps_idle
+  );
 endinterface

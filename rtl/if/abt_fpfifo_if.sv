@@ -22,10 +22,31 @@ interface abt_fpfifo_if
   // Read pointer goes back to the oldest unretired entry
   logic      rewind;
 
-  modport fifo(output rd_valid, output rd_entry, output rd_payload_bad, output rd_side_repaired,
-               input rd_advance, input retire, input rewind);
-  modport data(input rd_valid, input rd_entry, input rd_payload_bad, input rd_side_repaired,
-               output rd_advance, output retire, output rewind);
-  modport monitor(input rd_valid, input rd_entry, input rd_payload_bad, input rd_side_repaired,
-                  input rd_advance, input retire, input rewind);
+  modport fifo(
+      output rd_valid,
+      output rd_entry,
+      output rd_payload_bad,
+      output rd_side_repaired,
+      input rd_advance,
+      input retire,
+      input rewind
+  );
+  modport data(
+      input rd_valid,
+      input rd_entry,
+      input rd_payload_bad,
+      input rd_side_repaired,
+      output rd_advance,
+      output retire,
+      output rewind
+  );
+  modport monitor(
+      input rd_valid,
+      input rd_entry,
+      input rd_payload_bad,
+      input rd_side_repaired,
+      input rd_advance,
+      input retire,
+      input rewind
+  );
 endinterface

@@ -5,15 +5,15 @@ module abt_fifo #(
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               in_valid,
-    output logic               in_ready,
-    input  payload_t           in_data,
-    output logic               out_valid,
-    input  logic               out_ready,
-    output payload_t           out_data,
-    output logic [COUNT_W-1:0] count
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    output logic                   in_ready,
+    input  payload_t               in_data,
+    output logic                   out_valid,
+    input  logic                   out_ready,
+    output payload_t               out_data,
+    output logic     [COUNT_W-1:0] count
 );
   payload_t storage[DEPTH];
   logic [PTR_W-1:0] write_ptr;

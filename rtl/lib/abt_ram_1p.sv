@@ -1,15 +1,15 @@
 // One-port RAM wrapper with a one-cycle read; contents are not reset
 module abt_ram_1p #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              enable,
     input  logic              write,
     input  logic [ADDR_W-1:0] addr,
-    input  logic [WIDTH-1:0]  wdata,
-    output logic [WIDTH-1:0]  rdata
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 `ifdef ABT_ASAP7_MACROS
   abt_macro_1p #(

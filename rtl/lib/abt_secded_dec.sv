@@ -7,7 +7,7 @@ module abt_secded_dec (
 );
   import abt_secded_pkg::*;
 
-  logic [7:0]  syndrome;
+  logic [ 7:0] syndrome;
   logic [63:0] flip;
 
   always_comb begin

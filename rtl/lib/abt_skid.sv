@@ -19,11 +19,11 @@ module abt_skid #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      out_valid   <= 1'b0;
       spare_valid <= 1'b0;
     end else begin
       if (out_ready || !out_valid) begin
-        out_valid <= in_valid || spare_valid;
+        out_valid   <= in_valid || spare_valid;
         spare_valid <= 1'b0;
       end else if (in_valid && in_ready) begin
         spare_valid <= 1'b1;

@@ -8,10 +8,10 @@
 module abt_cube
   import abt_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    abt_stream_if.sink   quad_in,
-    abt_stream_if.source quad_out
+    input logic                clk,
+    input logic                rst_n,
+          abt_stream_if.sink   quad_in,
+          abt_stream_if.source quad_out
 );
   localparam int unsigned LATENCY = 20;
   localparam int unsigned DIFF_READY = 3;
@@ -46,33 +46,33 @@ module abt_cube
     AXIS_R = 2
   } axis_e;
 
-  quad_dsc_t                         in_quad;
-  quad_face_t                        entry;
-  logic                              entry_from_diff;
-  logic                              advance;
-  logic                              skid_ready;
-  logic [LATENCY-1:0]                stage_valid;
-  logic [DIFF_READY-1:0]             short_valid;
-  logic                              entry_cube;
-  logic                              long_busy;
-  logic                              take_short;
-  logic                              take_direct;
-  logic                              direct_valid;
-  logic                              exit_valid;
-  quad_face_t                        band [DIFF_READY];
-  logic [DELAY_PTR_W-1:0]            delay_write_ptr;
-  quad_face_t                        delay_out;
-  logic [DIFF_READY-1:0]             from_diff;
-  logic [DIFFS-1:0][FP32_W-1:0]      diff_a;
-  logic [DIFFS-1:0][FP32_W-1:0]      diff_b;
-  logic [DIFFS-1:0][FP32_W-1:0]      diff;
-  logic [LANES-1:0][LAYER_W-1:0]     array_layer;
-  logic [LANES-1:0][1:0][FP32_W-1:0] entry_grad_r;
-  logic [LANES-1:0][1:0][FP32_W-1:0] grad_r [DIFF_READY];
-  logic [FP32_W-1:0]                 s3_diff_rx;
-  logic [FP32_W-1:0]                 s3_diff_ry;
-  quad_face_t                        exit_quad;
-  logic                              exit_cube;
+  quad_dsc_t                                             in_quad;
+  quad_face_t                                            entry;
+  logic                                                  entry_from_diff;
+  logic                                                  advance;
+  logic                                                  skid_ready;
+  logic       [    LATENCY-1:0]                          stage_valid;
+  logic       [ DIFF_READY-1:0]                          short_valid;
+  logic                                                  entry_cube;
+  logic                                                  long_busy;
+  logic                                                  take_short;
+  logic                                                  take_direct;
+  logic                                                  direct_valid;
+  logic                                                  exit_valid;
+  quad_face_t                                            band            [DIFF_READY];
+  logic       [DELAY_PTR_W-1:0]                          delay_write_ptr;
+  quad_face_t                                            delay_out;
+  logic       [ DIFF_READY-1:0]                          from_diff;
+  logic       [      DIFFS-1:0][ FP32_W-1:0]             diff_a;
+  logic       [      DIFFS-1:0][ FP32_W-1:0]             diff_b;
+  logic       [      DIFFS-1:0][ FP32_W-1:0]             diff;
+  logic       [      LANES-1:0][LAYER_W-1:0]             array_layer;
+  logic       [      LANES-1:0][        1:0][FP32_W-1:0] entry_grad_r;
+  logic       [      LANES-1:0][        1:0][FP32_W-1:0] grad_r          [DIFF_READY];
+  logic       [     FP32_W-1:0]                          s3_diff_rx;
+  logic       [     FP32_W-1:0]                          s3_diff_ry;
+  quad_face_t                                            exit_quad;
+  logic                                                  exit_cube;
 
   assign in_quad = quad_in.data;
   assign advance = skid_ready;
@@ -172,13 +172,13 @@ module abt_cube
   // Stage registers; the differences join the band at stage 3
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid <= '0;
-      short_valid <= '0;
+      stage_valid  <= '0;
+      short_valid  <= '0;
       direct_valid <= 1'b0;
     end else if (advance) begin
-      stage_valid <= {stage_valid[LATENCY-2:0], quad_in.valid && !take_short && !take_direct};
+      stage_valid  <= {stage_valid[LATENCY-2:0], quad_in.valid && !take_short && !take_direct};
       direct_valid <= quad_in.valid && take_direct;
-      short_valid <= {short_valid[DIFF_READY-2:0], quad_in.valid && take_short};
+      short_valid  <= {short_valid[DIFF_READY-2:0], quad_in.valid && take_short};
     end
   end
 
@@ -222,8 +222,8 @@ module abt_cube
       .DEPTH(DELAY_DEPTH),
       .WIDTH($bits(quad_face_t))
   ) u_delay (
-      .clk(clk),
-      .read(advance),
+      .clk  (clk),
+      .read (advance),
       .raddr(delay_write_ptr - DELAY_PTR_W'(DELAY_STAGES - 1)),
       .rdata(delay_out),
       .write(advance),
@@ -238,7 +238,7 @@ module abt_cube
   logic [LANES-1:0][FP32_W-1:0] face_dtdx;
   logic [LANES-1:0][FP32_W-1:0] face_dsdy;
   logic [LANES-1:0][FP32_W-1:0] face_dtdy;
-  logic [LANES-1:0][2:0]        face_index;
+  logic [LANES-1:0][       2:0] face_index;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_face
     logic [2:0][FP32_W-1:0] direction;
@@ -248,12 +248,12 @@ module abt_cube
     assign direction[AXIS_S] = entry.lane[lane].s;
     assign direction[AXIS_T] = entry.lane[lane].t;
     assign direction[AXIS_R] = clean(in_quad.req.lane[lane].r);
-    assign deriv_x[AXIS_S] = band[DIFF_READY-1].lane[lane].dsdx;
-    assign deriv_x[AXIS_T] = band[DIFF_READY-1].lane[lane].dtdx;
-    assign deriv_x[AXIS_R] = from_diff[DIFF_READY-1] ? s3_diff_rx : grad_r[DIFF_READY-1][lane][0];
-    assign deriv_y[AXIS_S] = band[DIFF_READY-1].lane[lane].dsdy;
-    assign deriv_y[AXIS_T] = band[DIFF_READY-1].lane[lane].dtdy;
-    assign deriv_y[AXIS_R] = from_diff[DIFF_READY-1] ? s3_diff_ry : grad_r[DIFF_READY-1][lane][1];
+    assign deriv_x[AXIS_S]   = band[DIFF_READY-1].lane[lane].dsdx;
+    assign deriv_x[AXIS_T]   = band[DIFF_READY-1].lane[lane].dtdx;
+    assign deriv_x[AXIS_R]   = from_diff[DIFF_READY-1] ? s3_diff_rx : grad_r[DIFF_READY-1][lane][0];
+    assign deriv_y[AXIS_S]   = band[DIFF_READY-1].lane[lane].dsdy;
+    assign deriv_y[AXIS_T]   = band[DIFF_READY-1].lane[lane].dtdy;
+    assign deriv_y[AXIS_R]   = from_diff[DIFF_READY-1] ? s3_diff_ry : grad_r[DIFF_READY-1][lane][1];
 
     abt_cube_face u_face (
         .clk(clk),

@@ -6,18 +6,18 @@
 module abt_cube_face
   import abt_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   enable,
-    input  logic [2:0][FP32_W-1:0] direction,
-    input  logic [2:0][FP32_W-1:0] deriv_x,
-    input  logic [2:0][FP32_W-1:0] deriv_y,
-    output logic [FP32_W-1:0]      s,
-    output logic [FP32_W-1:0]      t,
-    output logic [FP32_W-1:0]      dsdx,
-    output logic [FP32_W-1:0]      dtdx,
-    output logic [FP32_W-1:0]      dsdy,
-    output logic [FP32_W-1:0]      dtdy,
-    output logic [2:0]             face
+    input  logic                          clk,
+    input  logic                          enable,
+    input  logic [       2:0][FP32_W-1:0] direction,
+    input  logic [       2:0][FP32_W-1:0] deriv_x,
+    input  logic [       2:0][FP32_W-1:0] deriv_y,
+    output logic [FP32_W-1:0]             s,
+    output logic [FP32_W-1:0]             t,
+    output logic [FP32_W-1:0]             dsdx,
+    output logic [FP32_W-1:0]             dtdx,
+    output logic [FP32_W-1:0]             dsdy,
+    output logic [FP32_W-1:0]             dtdy,
+    output logic [       2:0]             face
 );
   localparam logic [FP32_W-1:0] FP32_ZERO = '0;
   localparam logic [FP32_W-1:0] FP32_HALF = 32'h3F00_0000;
@@ -53,11 +53,12 @@ module abt_cube_face
     logic [2:0] face;
   } lane_flags_t;
 
-  function automatic logic [FP32_W-1:0] pick(input logic [2:0][FP32_W-1:0] vector, input axis_e axis, input logic negate);
+  function automatic logic [FP32_W-1:0] pick(input logic [2:0][FP32_W-1:0] vector,
+                                             input axis_e axis, input logic negate);
     logic [FP32_W-1:0] value;
     case (axis)
-      AXIS_X: value = vector[0];
-      AXIS_Y: value = vector[1];
+      AXIS_X:  value = vector[0];
+      AXIS_Y:  value = vector[1];
       default: value = vector[2];
     endcase
     pick = {value[31] ^ negate, value[30:0]};
@@ -79,11 +80,11 @@ module abt_cube_face
   endfunction
 
   // Stage 0: an infinite direction keeps only the signs of its infinite components
-  logic [2:0][FP32_W-1:0] point;
-  logic                   any_infinite;
-  axis_e                  major;
-  select_t                select;
-  lane_flags_t            flags;
+  logic        [2:0][FP32_W-1:0] point;
+  logic                          any_infinite;
+  axis_e                         major;
+  select_t                       select;
+  lane_flags_t                   flags;
 
   always_comb begin
     any_infinite = 1'b0;
@@ -112,7 +113,7 @@ module abt_cube_face
     end
 
     select = '0;
-    flags = '0;
+    flags  = '0;
     case (major)
       AXIS_X: begin
         select.ma_axis = AXIS_X;
@@ -147,10 +148,10 @@ module abt_cube_face
   end
 
   // Stage 1
-  logic [FP32_W-1:0] s1_sc;
-  logic [FP32_W-1:0] s1_tc;
-  logic [FP32_W-1:0] s1_magnitude;
-  select_t           s1_select;
+  logic    [FP32_W-1:0] s1_sc;
+  logic    [FP32_W-1:0] s1_tc;
+  logic    [FP32_W-1:0] s1_magnitude;
+  select_t              s1_select;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -172,11 +173,11 @@ module abt_cube_face
   );
 
   // Delay lines
-  logic [FP32_W-1:0] sc_delay [RECIP_READY-1];
-  logic [FP32_W-1:0] tc_delay [RECIP_READY-1];
-  select_t           select_delay [DERIV_IN-1];
-  lane_flags_t       flags_delay [DONE];
-  logic [FP32_W-1:0] recip_delay [NUMERATOR_READY-RECIP_READY];
+  logic        [FP32_W-1:0] sc_delay    [              RECIP_READY-1];
+  logic        [FP32_W-1:0] tc_delay    [              RECIP_READY-1];
+  select_t                  select_delay[                 DERIV_IN-1];
+  lane_flags_t              flags_delay [                       DONE];
+  logic        [FP32_W-1:0] recip_delay [NUMERATOR_READY-RECIP_READY];
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -210,11 +211,11 @@ module abt_cube_face
   } term_e;
   localparam int unsigned TERMS = 4;
 
-  select_t                      deriv_select;
-  logic [TERMS-1:0][FP32_W-1:0] term_dsc;
-  logic [1:0][FP32_W-1:0]       term_dm;
-  logic [TERMS-1:0][FP32_W-1:0] dsc_delay [PRODUCT_READY-DERIV_IN];
-  logic [1:0][FP32_W-1:0]       dm_delay [RATIO_READY-DERIV_IN];
+  select_t                         deriv_select;
+  logic    [TERMS-1:0][FP32_W-1:0] term_dsc;
+  logic    [      1:0][FP32_W-1:0] term_dm;
+  logic    [TERMS-1:0][FP32_W-1:0] dsc_delay    [PRODUCT_READY-DERIV_IN];
+  logic    [      1:0][FP32_W-1:0] dm_delay     [  RATIO_READY-DERIV_IN];
 
   assign deriv_select = select_delay[DERIV_IN-2];
 
@@ -230,7 +231,7 @@ module abt_cube_face
   always_ff @(posedge clk) begin
     if (enable) begin
       dsc_delay[0] <= term_dsc;
-      dm_delay[0] <= term_dm;
+      dm_delay[0]  <= term_dm;
       for (int stage = 1; stage < PRODUCT_READY - DERIV_IN; stage++) begin
         dsc_delay[stage] <= dsc_delay[stage-1];
       end
@@ -272,8 +273,8 @@ module abt_cube_face
   // Stage 13: face coordinates (a + 1) / 2, ready at stage 16
   logic [FP32_W-1:0] sum_s;
   logic [FP32_W-1:0] sum_t;
-  logic [FP32_W-1:0] coord_s_delay [DONE-COORD_READY+1];
-  logic [FP32_W-1:0] coord_t_delay [DONE-COORD_READY+1];
+  logic [FP32_W-1:0] coord_s_delay[DONE-COORD_READY+1];
+  logic [FP32_W-1:0] coord_t_delay[DONE-COORD_READY+1];
 
   abt_cube_fadd u_sum_s (
       .clk(clk),
@@ -325,7 +326,7 @@ module abt_cube_face
         .clk(clk),
         .enable(enable),
         .a(term_ratio[term]),
-        .b(dm_delay[RATIO_READY-DERIV_IN-1][term / 2]),
+        .b(dm_delay[RATIO_READY-DERIV_IN-1][term/2]),
         .product(term_product[term])
     );
 

@@ -27,27 +27,27 @@ module abt_cube_fadd
   endfunction
 
   // Unpack
-  logic              sign_a;
-  logic              sign_b;
-  logic [EXP_W-1:0]  exp_a;
-  logic [EXP_W-1:0]  exp_b;
-  logic              zero_a;
-  logic              zero_b;
-  logic              nan_a;
-  logic              nan_b;
-  logic              inf_a;
-  logic              inf_b;
+  logic             sign_a;
+  logic             sign_b;
+  logic [EXP_W-1:0] exp_a;
+  logic [EXP_W-1:0] exp_b;
+  logic             zero_a;
+  logic             zero_b;
+  logic             nan_a;
+  logic             nan_b;
+  logic             inf_a;
+  logic             inf_b;
 
   assign sign_a = a[31];
   assign sign_b = b[31] ^ subtract;
-  assign exp_a = a[30:23];
-  assign exp_b = b[30:23];
+  assign exp_a  = a[30:23];
+  assign exp_b  = b[30:23];
   assign zero_a = (exp_a == '0);
   assign zero_b = (exp_b == '0);
-  assign nan_a = (exp_a == EXP_MAX) && (a[22:0] != '0);
-  assign nan_b = (exp_b == EXP_MAX) && (b[22:0] != '0);
-  assign inf_a = (exp_a == EXP_MAX) && (a[22:0] == '0);
-  assign inf_b = (exp_b == EXP_MAX) && (b[22:0] == '0);
+  assign nan_a  = (exp_a == EXP_MAX) && (a[22:0] != '0);
+  assign nan_b  = (exp_b == EXP_MAX) && (b[22:0] != '0);
+  assign inf_a  = (exp_a == EXP_MAX) && (a[22:0] == '0);
+  assign inf_b  = (exp_b == EXP_MAX) && (b[22:0] == '0);
 
   // Special results
   logic              special;
@@ -76,12 +76,12 @@ module abt_cube_fadd
   // Order by magnitude and align the smaller operand
   logic              a_larger;
   logic              big_sign;
-  logic [EXP_W-1:0]  big_exp;
+  logic [ EXP_W-1:0] big_exp;
   logic [MANT_W-1:0] big_mant;
   logic [MANT_W-1:0] small_mant;
-  logic [EXP_W-1:0]  exp_diff;
-  logic [EXT_W-1:0]  small_wide;
-  logic [EXT_W-1:0]  small_shifted;
+  logic [ EXP_W-1:0] exp_diff;
+  logic [ EXT_W-1:0] small_wide;
+  logic [ EXT_W-1:0] small_shifted;
   logic              small_sticky;
 
   assign a_larger = (a[30:0] >= b[30:0]);
@@ -95,10 +95,10 @@ module abt_cube_fadd
   always_comb begin
     if (exp_diff >= EXP_W'(EXT_W)) begin
       small_shifted = '0;
-      small_sticky = 1'b1;
+      small_sticky  = 1'b1;
     end else begin
       small_shifted = small_wide >> exp_diff;
-      small_sticky = ((small_shifted << exp_diff) != small_wide);
+      small_sticky  = ((small_shifted << exp_diff) != small_wide);
     end
   end
 
@@ -106,10 +106,10 @@ module abt_cube_fadd
   logic              s1_special;
   logic [FP32_W-1:0] s1_special_value;
   logic              s1_sign;
-  logic [EXP_W-1:0]  s1_exp;
+  logic [ EXP_W-1:0] s1_exp;
   logic              s1_subtract;
-  logic [EXT_W-1:0]  s1_big;
-  logic [EXT_W-1:0]  s1_small;
+  logic [ EXT_W-1:0] s1_big;
+  logic [ EXT_W-1:0] s1_small;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -124,8 +124,8 @@ module abt_cube_fadd
   end
 
   // Add and count leading zeros
-  logic [EXT_W:0]    raw_sum;
-  logic [4:0]        raw_zeros;
+  logic [EXT_W:0] raw_sum;
+  logic [    4:0] raw_zeros;
 
   assign raw_sum = s1_subtract ? ({1'b0, s1_big} - {1'b0, s1_small}) : ({1'b0, s1_big} + {1'b0, s1_small});
   assign raw_zeros = leading_zeros(raw_sum[EXT_W-1:0]);
@@ -134,9 +134,9 @@ module abt_cube_fadd
   logic              s2_special;
   logic [FP32_W-1:0] s2_special_value;
   logic              s2_sign;
-  logic [EXP_W-1:0]  s2_exp;
-  logic [EXT_W:0]    s2_sum;
-  logic [4:0]        s2_zeros;
+  logic [ EXP_W-1:0] s2_exp;
+  logic [   EXT_W:0] s2_sum;
+  logic [       4:0] s2_zeros;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -150,7 +150,7 @@ module abt_cube_fadd
   end
 
   // Normalize
-  logic [EXT_W-1:0]  norm;
+  logic [EXT_W-1:0] norm;
   logic signed [EXP_W+1:0] norm_exp;
 
   always_comb begin
@@ -164,9 +164,9 @@ module abt_cube_fadd
   end
 
   // Round to nearest even
-  logic              guard;
-  logic              round_up;
-  logic [MANT_W:0]   rounded;
+  logic                    guard;
+  logic                    round_up;
+  logic        [ MANT_W:0] rounded;
   logic signed [EXP_W+1:0] final_exp;
 
   assign guard = norm[2];

@@ -27,15 +27,15 @@ module abt_cube_fmul
   logic             inf_a;
   logic             inf_b;
 
-  assign sign = a[31] ^ b[31];
-  assign exp_a = a[30:23];
-  assign exp_b = b[30:23];
+  assign sign   = a[31] ^ b[31];
+  assign exp_a  = a[30:23];
+  assign exp_b  = b[30:23];
   assign zero_a = (exp_a == '0);
   assign zero_b = (exp_b == '0);
-  assign nan_a = (exp_a == EXP_MAX) && (a[22:0] != '0);
-  assign nan_b = (exp_b == EXP_MAX) && (b[22:0] != '0);
-  assign inf_a = (exp_a == EXP_MAX) && (a[22:0] == '0);
-  assign inf_b = (exp_b == EXP_MAX) && (b[22:0] == '0);
+  assign nan_a  = (exp_a == EXP_MAX) && (a[22:0] != '0);
+  assign nan_b  = (exp_b == EXP_MAX) && (b[22:0] != '0);
+  assign inf_a  = (exp_a == EXP_MAX) && (a[22:0] == '0);
+  assign inf_b  = (exp_b == EXP_MAX) && (b[22:0] == '0);
 
   // Special results
   logic              special;
@@ -56,11 +56,11 @@ module abt_cube_fmul
   end
 
   // Stage 1: mantissa product and exponent sum
-  logic                    s1_special;
-  logic [FP32_W-1:0]       s1_special_value;
-  logic                    s1_sign;
-  logic signed [EXP_W+1:0] s1_exp;
-  logic [2*MANT_W-1:0]     s1_mant;
+  logic                       s1_special;
+  logic        [  FP32_W-1:0] s1_special_value;
+  logic                       s1_sign;
+  logic signed [   EXP_W+1:0] s1_exp;
+  logic        [2*MANT_W-1:0] s1_mant;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -73,10 +73,10 @@ module abt_cube_fmul
   end
 
   // Normalize: the product is in [1, 4)
-  logic [MANT_W-1:0]       kept;
-  logic                    guard;
-  logic                    sticky;
-  logic signed [EXP_W+1:0] norm_exp;
+  logic        [MANT_W-1:0] kept;
+  logic                     guard;
+  logic                     sticky;
+  logic signed [ EXP_W+1:0] norm_exp;
 
   always_comb begin
     if (s1_mant[2*MANT_W-1]) begin
@@ -93,10 +93,10 @@ module abt_cube_fmul
   end
 
   // Round to nearest even
-  logic [MANT_W:0]         rounded;
+  logic        [ MANT_W:0] rounded;
   logic signed [EXP_W+1:0] final_exp;
 
-  assign rounded = {1'b0, kept} + (MANT_W + 1)'(guard && (sticky || kept[0]));
+  assign rounded   = {1'b0, kept} + (MANT_W + 1)'(guard && (sticky || kept[0]));
   assign final_exp = rounded[MANT_W] ? (norm_exp + 10'sd1) : norm_exp;
 
   always_comb begin

@@ -2,18 +2,18 @@
 module abt_cube_layer
   import abt_pkg::*;
 (
-    input  logic [FP32_W-1:0]  r,
+    input  logic [ FP32_W-1:0] r,
     input  logic [LAYER_W-1:0] layers_m1,
     output logic [LAYER_W-1:0] layer
 );
   localparam int unsigned EXP_BIAS = 127;
   localparam int unsigned TWICE_W = LAYER_W + 1;
 
-  logic [7:0]         exponent;
-  logic [23:0]        mantissa;
-  logic [4:0]         shift;
+  logic [        7:0] exponent;
+  logic [       23:0] mantissa;
+  logic [        4:0] shift;
   logic [TWICE_W-1:0] twice;
-  logic [TWICE_W:0]   nearest;
+  logic [  TWICE_W:0] nearest;
 
   assign exponent = r[30:23];
   assign mantissa = {1'b1, r[22:0]};

@@ -28,7 +28,7 @@ module abt_cube_recip
   function automatic logic [FP32_W-1:0] two_minus(input logic [FP32_W-2:0] product);
     logic [FIXED_W-1:0] scaled;
     logic [FIXED_W-1:0] difference;
-    logic [22:0]        halved;
+    logic [       22:0] halved;
     scaled = (product[30:23] == 8'(EXP_BIAS)) ? {{1'b1, product[22:0]}, 1'b0} : {1'b0, 1'b1, product[22:0]};
     difference = FIXED_W'(1 << FIXED_W) - scaled;
     if (difference[FIXED_W-1]) begin
@@ -39,9 +39,9 @@ module abt_cube_recip
     end
   endfunction
 
-  logic                usable;
-  logic [FP32_W-1:0]   mantissa;
-  logic [FP32_W-1:0]   seed;
+  logic                    usable;
+  logic [      FP32_W-1:0] mantissa;
+  logic [      FP32_W-1:0] seed;
   logic [RECIP_SEED_W-2:0] seed_fraction;
 
   assign usable = (value[30:23] != '0) && (value[30:23] != EXP_MAX);
@@ -51,11 +51,11 @@ module abt_cube_recip
   assign seed = {1'b0, 8'(EXP_BIAS - 1), seed_fraction, {(24 - RECIP_SEED_W) {1'b0}}};
 
   // Delay lines
-  logic [FP32_W-1:0] x_delay [X_DELAY];
-  logic [FP32_W-1:0] seed_delay [SEED_DELAY];
-  logic [FP32_W-1:0] step_delay [STEP_DELAY];
-  logic [EXP_W-1:0]  exp_delay [EXP_DELAY];
-  logic              usable_delay [EXP_DELAY];
+  logic [FP32_W-1:0] x_delay     [   X_DELAY];
+  logic [FP32_W-1:0] seed_delay  [SEED_DELAY];
+  logic [FP32_W-1:0] step_delay  [STEP_DELAY];
+  logic [ EXP_W-1:0] exp_delay   [ EXP_DELAY];
+  logic              usable_delay[ EXP_DELAY];
 
   // First step: y1 = y0 * (2 - x * y0)
   /* verilator lint_off UNUSEDSIGNAL */
@@ -142,7 +142,13 @@ module abt_cube_recip
   // positive, so the sign bits are not kept.
   logic signed [EXP_W+1:0] recip_exp;
 
-  assign recip_exp = $signed({2'b00, step2_q[30:23]}) - $signed({2'b00, exp_delay[EXP_DELAY-1]}) + $signed(10'(EXP_BIAS));
+  assign recip_exp = $signed(
+      {2'b00, step2_q[30:23]}
+  ) - $signed(
+      {2'b00, exp_delay[EXP_DELAY-1]}
+  ) + $signed(
+      10'(EXP_BIAS)
+  );
 
   always_comb begin
     if (!usable_delay[EXP_DELAY-1] || recip_exp <= 10'sd0) begin

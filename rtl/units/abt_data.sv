@@ -11,13 +11,13 @@
 module abt_data
   import abt_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    abt_fpfifo_if.data              rd,
-    abt_line_if.data                line,
-    abt_stream_if.source            pass_out,
-    abt_stream_if.source            fault_out,
-    output logic [ERR_COUNTERS-1:0] err_event
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+           abt_fpfifo_if.data                      rd,
+           abt_line_if.data                        line,
+           abt_stream_if.source                    pass_out,
+           abt_stream_if.source                    fault_out,
+    output logic                [ERR_COUNTERS-1:0] err_event
 );
   localparam int unsigned RETRIES = 2;
   localparam int unsigned RETRY_W = 2;
@@ -26,17 +26,17 @@ module abt_data
   localparam logic [RANK_W-1:0] RANK_NONE = '1;
 
   typedef struct packed {
-    fp_entry_t                               entry;
-    logic                                    payload_bad;
-    logic                                    side_repaired;
-    logic [TAG_BANKS-1:0]                    line_error;
-    logic [TAG_BANKS-1:0]                    line_xlate;
-    logic [TAG_BANKS-1:0]                    line_bad;
-    logic [TAG_BANKS-1:0]                    line_data_error;
-    logic [TAG_BANKS-1:0]                    line_tag_bad;
-    logic [TAG_BANKS-1:0][LINE_VA_W-1:0]     line_va;
-    logic [DATA_BANKS-1:0]                   bank_read;
-    logic [DATA_BANKS-1:0][TAG_BANK_W-1:0]   bank_line;
+    fp_entry_t                             entry;
+    logic                                  payload_bad;
+    logic                                  side_repaired;
+    logic [TAG_BANKS-1:0]                  line_error;
+    logic [TAG_BANKS-1:0]                  line_xlate;
+    logic [TAG_BANKS-1:0]                  line_bad;
+    logic [TAG_BANKS-1:0]                  line_data_error;
+    logic [TAG_BANKS-1:0]                  line_tag_bad;
+    logic [TAG_BANKS-1:0][LINE_VA_W-1:0]   line_va;
+    logic [DATA_BANKS-1:0]                 bank_read;
+    logic [DATA_BANKS-1:0][TAG_BANK_W-1:0] bank_line;
   } head_t;
 
   typedef enum logic [2:0] {
@@ -64,88 +64,88 @@ module abt_data
   endfunction
 
   // Head check
-  head_t                                  head;
-  logic [TAG_BANKS-1:0]                   head_line_done;
-  logic [TAG_BANKS-1:0]                   head_line_ready;
-  texel_ref_t [TEXELS_PER_PASS-1:0]       head_texel;
-  logic                                   head_ready;
-  logic [DATA_BANKS-1:0]                  bank_used;
-  logic [DATA_BANKS-1:0][SLOT_W-1:0]      bank_row;
-  logic                                   head_blocked;
-  logic                                   issue;
+  head_t                                            head;
+  logic       [      TAG_BANKS-1:0]                 head_line_done;
+  logic       [      TAG_BANKS-1:0]                 head_line_ready;
+  texel_ref_t [TEXELS_PER_PASS-1:0]                 head_texel;
+  logic                                             head_ready;
+  logic       [     DATA_BANKS-1:0]                 bank_used;
+  logic       [     DATA_BANKS-1:0][    SLOT_W-1:0] bank_row;
+  logic                                             head_blocked;
+  logic                                             issue;
 
   // Refetch and the wait for its PENDING state
-  logic                                   refetch_valid_q;
-  logic [SLOT_W-1:0]                      refetch_slot_q;
-  logic [LINE_VA_W-1:0]                   refetch_va_q;
-  logic                                   refetch_va_bad_q;
-  logic                                   watch_valid_q;
-  logic [SLOT_W-1:0]                      watch_slot_q;
-  logic                                   watch_seen;
+  logic                                             refetch_valid_q;
+  logic       [         SLOT_W-1:0]                 refetch_slot_q;
+  logic       [      LINE_VA_W-1:0]                 refetch_va_q;
+  logic                                             refetch_va_bad_q;
+  logic                                             watch_valid_q;
+  logic       [         SLOT_W-1:0]                 watch_slot_q;
+  logic                                             watch_seen;
 
   // Read and check stages
-  logic                                   read_valid_q;
-  head_t                                  read_q;
-  logic                                   read_move;
-  logic                                   check_valid_q;
-  head_t                                  check_q;
-  logic [DATA_BANKS-1:0][BANK_ROW_W-1:0]  store_data;
-  logic [DATA_BANKS-1:0][1:0]             store_single;
-  logic [DATA_BANKS-1:0][1:0]             store_double;
-  logic [DATA_BANKS-1:0][BANK_ROW_W-1:0]  check_data_q;
-  logic [DATA_BANKS-1:0][1:0]             check_single_q;
-  logic [DATA_BANKS-1:0][1:0]             check_double_q;
+  logic                                             read_valid_q;
+  head_t                                            read_q;
+  logic                                             read_move;
+  logic                                             check_valid_q;
+  head_t                                            check_q;
+  logic       [     DATA_BANKS-1:0][BANK_ROW_W-1:0] store_data;
+  logic       [     DATA_BANKS-1:0][           1:0] store_single;
+  logic       [     DATA_BANKS-1:0][           1:0] store_double;
+  logic       [     DATA_BANKS-1:0][BANK_ROW_W-1:0] check_data_q;
+  logic       [     DATA_BANKS-1:0][           1:0] check_single_q;
+  logic       [     DATA_BANKS-1:0][           1:0] check_double_q;
 
   // Entry decision
-  action_e                                action;
-  logic                                   end_of_quad;
-  logic [DATA_BANKS-1:0]                  bank_double;
-  logic [TAG_BANKS-1:0]                   tag_refetch;
-  logic                                   any_single;
-  logic                                   fail;
-  logic [TAG_BANK_W-1:0]                  fail_line;
-  logic                                   need_out;
-  logic                                   need_fault;
-  logic                                   check_go;
-  logic                                   check_retire;
-  logic                                   check_rewind;
-  logic [RETRY_W-1:0]                     retries_q;
-  logic                                   quad_error_q;
+  action_e                                          action;
+  logic                                             end_of_quad;
+  logic       [     DATA_BANKS-1:0]                 bank_double;
+  logic       [      TAG_BANKS-1:0]                 tag_refetch;
+  logic                                             any_single;
+  logic                                             fail;
+  logic       [     TAG_BANK_W-1:0]                 fail_line;
+  logic                                             need_out;
+  logic                                             need_fault;
+  logic                                             check_go;
+  logic                                             check_retire;
+  logic                                             check_rewind;
+  logic       [        RETRY_W-1:0]                 retries_q;
+  logic                                             quad_error_q;
 
   // Lines of the quad so far that decide its record
-  logic                                   quad_data_q;
-  logic [VA_W-1:0]                        quad_data_va_q;
-  logic                                   quad_other_q;
-  logic                                   entry_other;
-  logic                                   entry_data;
-  logic                                   pass_data;
-  logic                                   data_record;
-  logic [VA_W-1:0]                        data_record_va;
+  logic                                             quad_data_q;
+  logic       [           VA_W-1:0]                 quad_data_va_q;
+  logic                                             quad_other_q;
+  logic                                             entry_other;
+  logic                                             entry_data;
+  logic                                             pass_data;
+  logic                                             data_record;
+  logic       [           VA_W-1:0]                 data_record_va;
 
   // Pass assembly
-  pass_raw_t                              pass_q;
-  logic [RANK_W-1:0]                      xlate_rank_q;
-  logic [RANK_W-1:0]                      bus_rank_q;
-  logic [VA_W-1:0]                        bus_va_q;
-  pass_raw_t                              pass_next;
-  logic [RANK_W-1:0]                      xlate_rank_next;
-  logic [RANK_W-1:0]                      bus_rank_next;
-  logic [VA_W-1:0]                        bus_va_next;
-  logic [RANK_W-1:0]                      data_rank_q;
-  logic [VA_W-1:0]                        data_va_q;
-  logic [RANK_W-1:0]                      data_rank_next;
-  logic [VA_W-1:0]                        data_va_next;
-  pass_raw_t                              pass_emit;
-  pass_raw_t                              error_pass;
+  pass_raw_t                                        pass_q;
+  logic       [         RANK_W-1:0]                 xlate_rank_q;
+  logic       [         RANK_W-1:0]                 bus_rank_q;
+  logic       [           VA_W-1:0]                 bus_va_q;
+  pass_raw_t                                        pass_next;
+  logic       [         RANK_W-1:0]                 xlate_rank_next;
+  logic       [         RANK_W-1:0]                 bus_rank_next;
+  logic       [           VA_W-1:0]                 bus_va_next;
+  logic       [         RANK_W-1:0]                 data_rank_q;
+  logic       [           VA_W-1:0]                 data_va_q;
+  logic       [         RANK_W-1:0]                 data_rank_next;
+  logic       [           VA_W-1:0]                 data_va_next;
+  pass_raw_t                                        pass_emit;
+  pass_raw_t                                        error_pass;
 
   // Outputs
-  logic                                   out_valid_q;
-  pass_raw_t                              out_q;
-  logic                                   out_free;
-  logic                                   fault_valid_q;
-  fault_rec_t                             fault_q;
-  logic                                   fault_free;
-  fault_rec_t                             fault_next;
+  logic                                             out_valid_q;
+  pass_raw_t                                        out_q;
+  logic                                             out_free;
+  logic                                             fault_valid_q;
+  fault_rec_t                                       fault_q;
+  logic                                             fault_free;
+  fault_rec_t                                       fault_next;
 
   // Head entry and its lines
   assign line.head_slot = rd.rd_entry.side.line_slot;
@@ -191,8 +191,7 @@ module abt_data
   assign head_ready = rd.rd_valid && (rd.rd_payload_bad || &head_line_done);
   assign head_blocked = refetch_valid_q || watch_valid_q;
   assign read_move = read_valid_q && (!check_valid_q || check_retire);
-  assign issue = head_ready && !head_blocked && !check_rewind
-                 && (!read_valid_q || read_move);
+  assign issue = head_ready && !head_blocked && !check_rewind && (!read_valid_q || read_move);
 
   assign rd.rd_advance = issue;
 
@@ -356,7 +355,7 @@ module abt_data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refetch_valid_q <= 1'b0;
-      watch_valid_q <= 1'b0;
+      watch_valid_q   <= 1'b0;
     end else begin
       if (check_rewind) begin
         refetch_valid_q <= 1'b1;
@@ -416,7 +415,7 @@ module abt_data
     for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
       if (check_q.entry.payload.texel[texel].valid) begin
         pass_next.texel[texel] = check_q.entry.payload.texel[texel];
-        pass_next.raw[texel] = check_data_q[check_q.entry.payload.texel[texel].bank];
+        pass_next.raw[texel]   = check_data_q[check_q.entry.payload.texel[texel].bank];
       end
     end
 
@@ -452,7 +451,7 @@ module abt_data
           status = merge_status(status, STATUS_BUS_ERROR);
           if (line_rank[index] < bus_rank_next) begin
             bus_rank_next = line_rank[index];
-            bus_va_next = {check_q.line_va[index], LINE_OFS_W'(0)};
+            bus_va_next   = {check_q.line_va[index], LINE_OFS_W'(0)};
           end
         end
       end
@@ -481,7 +480,7 @@ module abt_data
   // VA is the first such line in pass order and, within a pass, in texel order.
   always_comb begin
     entry_other = 1'b0;
-    entry_data = 1'b0;
+    entry_data  = 1'b0;
     for (int index = 0; index < TAG_BANKS; index++) begin
       if (check_q.line_error[index]) begin
         if (check_q.line_xlate[index] || !check_q.line_data_error[index]) begin
@@ -500,11 +499,11 @@ module abt_data
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      quad_data_q <= 1'b0;
+      quad_data_q  <= 1'b0;
       quad_other_q <= 1'b0;
     end else if (check_retire) begin
       if (end_of_quad) begin
-        quad_data_q <= 1'b0;
+        quad_data_q  <= 1'b0;
         quad_other_q <= 1'b0;
       end else if (action == ACT_PASS) begin
         quad_other_q <= quad_other_q || entry_other;
@@ -551,7 +550,7 @@ module abt_data
   end
 
   assign pass_out.valid = out_valid_q;
-  assign pass_out.data = out_q;
+  assign pass_out.data  = out_q;
 
   // Fault record for a lost quad
   always_comb begin
@@ -584,7 +583,7 @@ module abt_data
   end
 
   assign fault_out.valid = fault_valid_q;
-  assign fault_out.data = fault_q;
+  assign fault_out.data  = fault_q;
 
   // Events; the miss table counts refetches as it starts them
   always_comb begin

@@ -4,20 +4,20 @@
 module abt_data_store
   import abt_pkg::*;
 (
-    input  logic                                       clk,
+    input logic clk,
 
     // Fill beat
-    input  logic                                       fill_valid,
-    input  logic [SLOT_W-1:0]                          fill_slot,
-    input  logic                                       fill_half,
-    input  logic [AXI_DATA_W-1:0]                      fill_data,
+    input logic                  fill_valid,
+    input logic [    SLOT_W-1:0] fill_slot,
+    input logic                  fill_half,
+    input logic [AXI_DATA_W-1:0] fill_data,
 
     // Row reads
-    input  logic [DATA_BANKS-1:0]                      read_enable,
-    input  logic [DATA_BANKS-1:0][SLOT_W-1:0]          read_row,
-    output logic [DATA_BANKS-1:0][BANK_ROW_W-1:0]      row_data,
-    output logic [DATA_BANKS-1:0][1:0]                 row_single,
-    output logic [DATA_BANKS-1:0][1:0]                 row_double
+    input  logic [DATA_BANKS-1:0]                 read_enable,
+    input  logic [DATA_BANKS-1:0][    SLOT_W-1:0] read_row,
+    output logic [DATA_BANKS-1:0][BANK_ROW_W-1:0] row_data,
+    output logic [DATA_BANKS-1:0][           1:0] row_single,
+    output logic [DATA_BANKS-1:0][           1:0] row_double
 );
   localparam int unsigned BEAT_BANKS = DATA_BANKS / BEATS_PER_LINE;
 
@@ -49,8 +49,8 @@ module abt_data_store
         .DEPTH(DATA_ROWS),
         .WIDTH(2 * ECC_WORD_W)
     ) u_ram (
-        .clk(clk),
-        .read(read_enable[bank]),
+        .clk  (clk),
+        .read (read_enable[bank]),
         .raddr(read_row[bank]),
         .rdata(read_code),
         .write(write),

@@ -230,8 +230,8 @@ module abt_dsc
 
   always_comb begin
     for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
-      probe_desc_hit_vec[entry] = desc_valid[entry] && (desc_tag[entry] == probe_desc_index);
-      probe_samp_hit_vec[entry] = samp_valid[entry] && (samp_tag[entry] == probe_samp_index);
+      probe_desc_hit_vec[entry]  = desc_valid[entry] && (desc_tag[entry] == probe_desc_index);
+      probe_samp_hit_vec[entry]  = samp_valid[entry] && (samp_tag[entry] == probe_samp_index);
       probe_desc_wait_vec[entry] = desc_filling[entry] && (desc_tag[entry] == probe_desc_index);
       probe_samp_wait_vec[entry] = samp_filling[entry] && (samp_tag[entry] == probe_samp_index);
     end
@@ -241,8 +241,9 @@ module abt_dsc
                         && (quad_in.data.op <= OP_LAST_DEFINED)
                         && ({1'b0, probe_desc_index} < ctrl.cfg.desc_count)
                         && ({1'b0, probe_samp_index} < ctrl.cfg.samp_count);
-  assign probe_desc_failed = |probe_desc_hit_vec
-                             && (desc_state[first_set(probe_desc_hit_vec)] != ENTRY_GOOD);
+  assign probe_desc_failed = |probe_desc_hit_vec && (desc_state[first_set(
+      probe_desc_hit_vec
+  )] != ENTRY_GOOD);
   assign probe_want_desc = probe_usable && !(|probe_desc_hit_vec) && !(|probe_desc_wait_vec);
   assign probe_want_samp = probe_usable && !probe_desc_failed && !(|probe_samp_hit_vec)
                            && !(|probe_samp_wait_vec);
@@ -255,8 +256,8 @@ module abt_dsc
 
   always_comb begin
     for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
-      desc_hit_vec[entry] = desc_valid[entry] && (desc_tag[entry] == look_quad.desc_index);
-      samp_hit_vec[entry] = samp_valid[entry] && (samp_tag[entry] == look_quad.samp_index);
+      desc_hit_vec[entry]  = desc_valid[entry] && (desc_tag[entry] == look_quad.desc_index);
+      samp_hit_vec[entry]  = samp_valid[entry] && (samp_tag[entry] == look_quad.samp_index);
       desc_wait_vec[entry] = desc_filling[entry] && (desc_tag[entry] == look_quad.desc_index);
       samp_wait_vec[entry] = samp_filling[entry] && (samp_tag[entry] == look_quad.samp_index);
     end
@@ -537,10 +538,8 @@ module abt_dsc
   assign samp_start = (look_want_samp || probe_want_samp) && samp_fetch_free && samp_victim_found;
   assign desc_start_index = look_want_desc ? look_quad.desc_index : probe_desc_index;
   assign samp_start_index = look_want_samp ? look_quad.samp_index : probe_samp_index;
-  assign desc_start_pa = look_want_desc ? desc_pa[PA_W-1:SAMP_BYTES_LOG2]
-                                        : probe_desc_pa;
-  assign samp_start_pa = look_want_samp ? samp_pa[PA_W-1:SAMP_BYTES_LOG2]
-                                        : probe_samp_pa;
+  assign desc_start_pa = look_want_desc ? desc_pa[PA_W-1:SAMP_BYTES_LOG2] : probe_desc_pa;
+  assign samp_start_pa = look_want_samp ? samp_pa[PA_W-1:SAMP_BYTES_LOG2] : probe_samp_pa;
 
   // The RAM write waits until the read stage no longer holds RAM output
   assign fetch_write_allowed = !(read_valid && !read_retry && read.kind == LOOK_HIT);
@@ -593,20 +592,20 @@ module abt_dsc
   // lookups of the same index wait for it instead of fetching again
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_valid <= '0;
-      samp_valid <= '0;
+      desc_valid   <= '0;
+      samp_valid   <= '0;
       desc_filling <= '0;
       samp_filling <= '0;
-      desc_rotor <= '0;
-      samp_rotor <= '0;
+      desc_rotor   <= '0;
+      samp_rotor   <= '0;
     end else begin
       if (fetch_done) begin
         if (fetch_samp) begin
           samp_filling[fetch_entry] <= 1'b0;
-          samp_valid[fetch_entry] <= fetch_keep;
+          samp_valid[fetch_entry]   <= fetch_keep;
         end else begin
           desc_filling[fetch_entry] <= 1'b0;
-          desc_valid[fetch_entry] <= fetch_keep;
+          desc_valid[fetch_entry]   <= fetch_keep;
         end
       end
       if (desc_start) begin

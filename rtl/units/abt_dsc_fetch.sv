@@ -99,8 +99,11 @@ module abt_dsc_fetch
   assign ar_load = !axi.ar_valid || axi.ar_ready;
   assign ar_pick = |slot_issue;
   assign ar_pick_samp = !(|slot_issue[POOL_DESC]);
-  assign ar_pick_slot = ar_pick_samp ? first_slot(slot_issue[POOL_SAMP])
-                                     : first_slot(slot_issue[POOL_DESC]);
+  assign ar_pick_slot = ar_pick_samp ? first_slot(
+      slot_issue[POOL_SAMP]
+  ) : first_slot(
+      slot_issue[POOL_DESC]
+  );
   assign axi.ar_len = 8'd0;
 
   always_ff @(posedge clk) begin
@@ -113,7 +116,7 @@ module abt_dsc_fetch
 
   always_ff @(posedge clk) begin
     if (ar_load && ar_pick) begin
-      axi.ar_id <= (ar_pick_samp ? ARID_SAMP_FIRST : ARID_DESC_FIRST) + AXI_ID_W'(ar_pick_slot);
+      axi.ar_id   <= (ar_pick_samp ? ARID_SAMP_FIRST : ARID_DESC_FIRST) + AXI_ID_W'(ar_pick_slot);
       axi.ar_addr <= {slot_pa[ar_pick_samp][ar_pick_slot][PA_W-1:BLOCK_LOG2], BLOCK_LOG2'(0)};
     end
   end
@@ -161,7 +164,7 @@ module abt_dsc_fetch
     end else begin
       if (ar_load && ar_pick) begin
         slot_issue[ar_pick_samp][ar_pick_slot] <= 1'b0;
-        slot_wait[ar_pick_samp][ar_pick_slot] <= 1'b1;
+        slot_wait[ar_pick_samp][ar_pick_slot]  <= 1'b1;
       end
       if (r_take) begin
         slot_wait[r_samp][r_slot] <= 1'b0;
@@ -198,7 +201,7 @@ module abt_dsc_fetch
 
   // Entry of the block being finished
   assign fill_entry = slot_entry[fill_samp][fill_slot];
-  assign fill_keep = !slot_discard[fill_samp][fill_slot] && !inval;
+  assign fill_keep  = !slot_discard[fill_samp][fill_slot] && !inval;
 
   abt_dsc_fill u_fill (
       .clk(clk),

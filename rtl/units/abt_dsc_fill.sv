@@ -5,21 +5,21 @@ module abt_dsc_fill
   import abt_pkg::*;
   import abt_dsc_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    beat_valid,
-    output logic                    beat_ready,
-    input  fetch_beat_t             beat,
-    input  logic                    write_allowed,
-    output logic                    done,
-    output logic                    fill_samp,
-    output logic [     FETCH_W-1:0] fill_slot,
-    output entry_state_e            fill_result,
-    output logic [  DESC_RAM_W-1:0] desc_wdata,
-    output logic [ LEVEL_RAM_W-1:0] level_wdata,
-    output logic [  SAMP_RAM_W-1:0] samp_wdata,
-    output logic [            63:0] fill_border,
-    output logic                    bus_error
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           beat_valid,
+    output logic                           beat_ready,
+    input  fetch_beat_t                    beat,
+    input  logic                           write_allowed,
+    output logic                           done,
+    output logic                           fill_samp,
+    output logic         [    FETCH_W-1:0] fill_slot,
+    output entry_state_e                   fill_result,
+    output logic         [ DESC_RAM_W-1:0] desc_wdata,
+    output logic         [LEVEL_RAM_W-1:0] level_wdata,
+    output logic         [ SAMP_RAM_W-1:0] samp_wdata,
+    output logic         [           63:0] fill_border,
+    output logic                           bus_error
 );
 
   localparam int unsigned SAMP_BITS = 128;
@@ -30,16 +30,16 @@ module abt_dsc_fill
     FETCH_WRITE  = 2'd2
   } fetch_e;
 
-  fetch_e                                                fetch;
-  logic                                                  beat_taken;
-  desc_t                                                 beat_desc;
-  samp_t                                                 beat_samp;
-  desc_word_t                                            fill_desc;
-  samp_state_t                                           fill_samp_state;
-  logic                                                  level_start;
-  logic                                                  level_done;
-  logic        [        MAX_LEVELS-1:0][LEVEL_OFS_W-1:0] level_offset;
-  logic        [       LEVEL_OFS_W-1:0]                  layer_stride;
+  fetch_e                                         fetch;
+  logic                                           beat_taken;
+  desc_t                                          beat_desc;
+  samp_t                                          beat_samp;
+  desc_word_t                                     fill_desc;
+  samp_state_t                                    fill_samp_state;
+  logic                                           level_start;
+  logic                                           level_done;
+  logic        [ MAX_LEVELS-1:0][LEVEL_OFS_W-1:0] level_offset;
+  logic        [LEVEL_OFS_W-1:0]                  layer_stride;
 
   // Validation reads only the fields it checks
   /* verilator lint_off UNUSEDSIGNAL */

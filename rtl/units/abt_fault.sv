@@ -6,15 +6,15 @@
 module abt_fault
   import abt_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    abt_warp_if.fault               warp,
-    abt_stream_if.sink              fe_rec,
-    abt_stream_if.sink              dsc_rec,
-    abt_stream_if.sink              miss_rec,
-    abt_stream_if.sink              data_rec,
-    abt_faultq_if.fault             faultq,
-    output logic [ERR_COUNTERS-1:0] err_event
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           abt_warp_if.fault                      warp,
+           abt_stream_if.sink                     fe_rec,
+           abt_stream_if.sink                     dsc_rec,
+           abt_stream_if.sink                     miss_rec,
+           abt_stream_if.sink                     data_rec,
+           abt_faultq_if.fault                    faultq,
+    output logic               [ERR_COUNTERS-1:0] err_event
 );
 
   localparam int unsigned QUEUE_PTR_W = $clog2(FAULTQ_DEPTH);
@@ -22,18 +22,18 @@ module abt_fault
   localparam int unsigned RECORD_W = $bits(fault_rec_t);
 
   // Park slots
-  logic [PARK_SLOTS-1:0]                  park_valid;
-  logic [PARK_SLOTS-1:0][WARP_SLOT_W-1:0] park_warp_slot;
-  logic [PARK_SLOTS-1:0][WARP_ID_W-1:0]   park_warp_id;
-  logic [PARK_SLOTS-1:0][BEAT_W-1:0]      park_beat;
-  logic [PARK_SLOTS-1:0][VA_W-1:0]        park_va;
-  logic [PARK_SLOTS-1:0]                  park_cmd_pending;
-  park_cmd_e [PARK_SLOTS-1:0]             park_cmd;
-  logic [WARP_SLOTS-1:0]                  parked;
+  logic      [ PARK_SLOTS-1:0]                  park_valid;
+  logic      [ PARK_SLOTS-1:0][WARP_SLOT_W-1:0] park_warp_slot;
+  logic      [ PARK_SLOTS-1:0][  WARP_ID_W-1:0] park_warp_id;
+  logic      [ PARK_SLOTS-1:0][     BEAT_W-1:0] park_beat;
+  logic      [ PARK_SLOTS-1:0][       VA_W-1:0] park_va;
+  logic      [ PARK_SLOTS-1:0]                  park_cmd_pending;
+  park_cmd_e [ PARK_SLOTS-1:0]                  park_cmd;
+  logic      [ WARP_SLOTS-1:0]                  parked;
 
-  logic                   park_free_any;
-  logic [PARK_SLOT_W-1:0] park_free;
-  logic                   park_now;
+  logic                                         park_free_any;
+  logic      [PARK_SLOT_W-1:0]                  park_free;
+  logic                                         park_now;
 
   always_comb begin
     park_free = '0;
@@ -52,7 +52,7 @@ module abt_fault
 
   // Software commands
   logic                   cmd_accept;
-  logic [PARK_SLOTS-1:0]  cmd_ready;
+  logic [ PARK_SLOTS-1:0] cmd_ready;
   logic                   cmd_run;
   logic [PARK_SLOT_W-1:0] cmd_run_slot;
 
@@ -144,8 +144,8 @@ module abt_fault
     xlate_record.desc_index = warp.fault_id.desc_index;
   end
 
-  assign fe_rec.ready = !warp.fault_valid;
-  assign dsc_rec.ready = !warp.fault_valid && !fe_rec.valid;
+  assign fe_rec.ready   = !warp.fault_valid;
+  assign dsc_rec.ready  = !warp.fault_valid && !fe_rec.valid;
   assign miss_rec.ready = !warp.fault_valid && !fe_rec.valid && !dsc_rec.valid;
   assign data_rec.ready = !warp.fault_valid && !fe_rec.valid && !dsc_rec.valid && !miss_rec.valid;
 
@@ -169,24 +169,24 @@ module abt_fault
   // The oldest record sits in a head register so that the registers can read
   // it at any time. The rest wait in a RAM, and a pop reads the next one,
   // which is shown straight from the RAM output for one cycle and then copied.
-  logic                     head_reg_valid;
-  fault_rec_t               head_reg;
-  logic                     refill;
-  logic                     head_valid;
-  fault_rec_t               head;
-  logic [QUEUE_PTR_W-1:0]   ram_write_ptr;
-  logic [QUEUE_PTR_W-1:0]   ram_read_ptr;
-  logic [QUEUE_COUNT_W-1:0] ram_count;
-  logic [QUEUE_COUNT_W-1:0] count;
-  logic [RECORD_W-1:0]      ram_rdata;
-  logic                     pop;
-  logic                     ram_read;
-  logic                     head_empties;
-  logic                     push;
-  logic                     push_head;
-  logic                     push_ram;
-  logic                     overflow;
-  logic                     record_drop;
+  logic                           head_reg_valid;
+  fault_rec_t                     head_reg;
+  logic                           refill;
+  logic                           head_valid;
+  fault_rec_t                     head;
+  logic       [  QUEUE_PTR_W-1:0] ram_write_ptr;
+  logic       [  QUEUE_PTR_W-1:0] ram_read_ptr;
+  logic       [QUEUE_COUNT_W-1:0] ram_count;
+  logic       [QUEUE_COUNT_W-1:0] count;
+  logic       [     RECORD_W-1:0] ram_rdata;
+  logic                           pop;
+  logic                           ram_read;
+  logic                           head_empties;
+  logic                           push;
+  logic                           push_head;
+  logic                           push_ram;
+  logic                           overflow;
+  logic                           record_drop;
 
   assign head_valid = head_reg_valid || refill;
   assign head = refill ? fault_rec_t'(ram_rdata) : head_reg;
@@ -204,8 +204,8 @@ module abt_fault
       .DEPTH(FAULTQ_DEPTH),
       .WIDTH(RECORD_W)
   ) u_queue_ram (
-      .clk(clk),
-      .read(ram_read),
+      .clk  (clk),
+      .read (ram_read),
       .raddr(ram_read_ptr),
       .rdata(ram_rdata),
       .write(push_ram),

@@ -6,28 +6,28 @@
 module abt_fe
   import abt_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      req_valid,
-    input  logic [WARP_ID_W-1:0]      req_warp_id,
-    input  logic [BEAT_W-1:0]         req_beat,
-    input  logic [3:0]                req_op,
-    input  logic [DESC_INDEX_W-1:0]   req_desc_index,
-    input  logic [SAMP_INDEX_W-1:0]   req_samp_index,
-    input  logic [LANES-1:0]          req_lane_mask,
-    input  logic [LANES*FP32_W-1:0]   req_coord_s,
-    input  logic [LANES*FP32_W-1:0]   req_coord_t,
-    input  logic [LANES*FP32_W-1:0]   req_coord_r,
-    input  logic [LANES*FP32_W-1:0]   req_lod,
-    input  logic [LANES*6*FP32_W-1:0] req_grad,
-    output logic                      req_credit,
-    abt_stream_if.source              quad_out,
-    abt_warp_if.fe                    warp,
-    abt_ctrl_if.unit                  ctrl,
-    abt_stream_if.source              fault_out,
-    output logic                      quiet,
-    output logic [ERR_COUNTERS-1:0]   err_event,
-    output logic [PERF_COUNTERS-1:0]  perf_event
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     req_valid,
+    input  logic                [     WARP_ID_W-1:0] req_warp_id,
+    input  logic                [        BEAT_W-1:0] req_beat,
+    input  logic                [               3:0] req_op,
+    input  logic                [  DESC_INDEX_W-1:0] req_desc_index,
+    input  logic                [  SAMP_INDEX_W-1:0] req_samp_index,
+    input  logic                [         LANES-1:0] req_lane_mask,
+    input  logic                [  LANES*FP32_W-1:0] req_coord_s,
+    input  logic                [  LANES*FP32_W-1:0] req_coord_t,
+    input  logic                [  LANES*FP32_W-1:0] req_coord_r,
+    input  logic                [  LANES*FP32_W-1:0] req_lod,
+    input  logic                [LANES*6*FP32_W-1:0] req_grad,
+    output logic                                     req_credit,
+           abt_stream_if.source                      quad_out,
+           abt_warp_if.fe                            warp,
+           abt_ctrl_if.unit                          ctrl,
+           abt_stream_if.source                      fault_out,
+    output logic                                     quiet,
+    output logic                [  ERR_COUNTERS-1:0] err_event,
+    output logic                [ PERF_COUNTERS-1:0] perf_event
 );
 
   localparam int unsigned COUNT_W = $clog2(BEATS + 1);
@@ -41,47 +41,47 @@ module abt_fe
 
   // What the request RAM keeps of a beat
   typedef struct packed {
-    logic [3:0]               op;
-    logic [DESC_INDEX_W-1:0]  desc_index;
-    logic [SAMP_INDEX_W-1:0]  samp_index;
-    lane_req_t [LANES-1:0]    lane;
+    logic [3:0]              op;
+    logic [DESC_INDEX_W-1:0] desc_index;
+    logic [SAMP_INDEX_W-1:0] samp_index;
+    lane_req_t [LANES-1:0]   lane;
   } beat_data_t;
 
   localparam int unsigned BEAT_DATA_W = $bits(beat_data_t);
 
   // Per-slot state
-  logic [WARP_SLOTS-1:0]                        slot_valid;
-  logic [WARP_SLOTS-1:0]                        hold;
-  logic [WARP_SLOTS-1:0]                        cancel;
-  logic [WARP_SLOTS-1:0][COUNT_W-1:0]           accepted;
-  logic [WARP_SLOTS-1:0][COUNT_W-1:0]           pointer;
-  logic [WARP_SLOTS-1:0][COUNT_W-1:0]           inflight;
-  logic [WARP_SLOTS-1:0][WARP_ID_W-1:0]         slot_warp_id;
-  logic [WARP_SLOTS-1:0][BEATS-1:0][LANES-1:0]  slot_mask;
+  logic       [ WARP_SLOTS-1:0]                            slot_valid;
+  logic       [ WARP_SLOTS-1:0]                            hold;
+  logic       [ WARP_SLOTS-1:0]                            cancel;
+  logic       [ WARP_SLOTS-1:0][   COUNT_W-1:0]            accepted;
+  logic       [ WARP_SLOTS-1:0][   COUNT_W-1:0]            pointer;
+  logic       [ WARP_SLOTS-1:0][   COUNT_W-1:0]            inflight;
+  logic       [ WARP_SLOTS-1:0][ WARP_ID_W-1:0]            slot_warp_id;
+  logic       [ WARP_SLOTS-1:0][     BEATS-1:0][LANES-1:0] slot_mask;
 
   // Row i holds the slots allocated before slot i, and of those the ones with
   // the same shader warp id; a retiring slot clears its column
-  logic [WARP_SLOTS-1:0][WARP_SLOTS-1:0]        older;
-  logic [WARP_SLOTS-1:0][WARP_SLOTS-1:0]        same_id;
+  logic       [ WARP_SLOTS-1:0][WARP_SLOTS-1:0]            older;
+  logic       [ WARP_SLOTS-1:0][WARP_SLOTS-1:0]            same_id;
 
-  logic [WARP_SLOT_W-1:0]                       arriving_slot;
-  logic [CREDIT_W-1:0]                          credit_pending;
+  logic       [WARP_SLOT_W-1:0]                            arriving_slot;
+  logic       [   CREDIT_W-1:0]                            credit_pending;
 
   // Beat acceptance
-  beat_data_t             beat_data;
-  logic                   first_beat;
-  logic [WARP_SLOT_W-1:0] free_slot;
-  logic [WARP_SLOT_W-1:0] write_slot;
+  beat_data_t                                              beat_data;
+  logic                                                    first_beat;
+  logic       [WARP_SLOT_W-1:0]                            free_slot;
+  logic       [WARP_SLOT_W-1:0]                            write_slot;
 
   always_comb begin
     beat_data.op = req_op;
     beat_data.desc_index = req_desc_index;
     beat_data.samp_index = req_samp_index;
     for (int lane_index = 0; lane_index < LANES; lane_index++) begin
-      beat_data.lane[lane_index].s = req_coord_s[lane_index*FP32_W +: FP32_W];
-      beat_data.lane[lane_index].t = req_coord_t[lane_index*FP32_W +: FP32_W];
-      beat_data.lane[lane_index].r = req_coord_r[lane_index*FP32_W +: FP32_W];
-      beat_data.lane[lane_index].lod = req_lod[lane_index*FP32_W +: FP32_W];
+      beat_data.lane[lane_index].s   = req_coord_s[lane_index*FP32_W+:FP32_W];
+      beat_data.lane[lane_index].t   = req_coord_t[lane_index*FP32_W+:FP32_W];
+      beat_data.lane[lane_index].r   = req_coord_r[lane_index*FP32_W+:FP32_W];
+      beat_data.lane[lane_index].lod = req_lod[lane_index*FP32_W+:FP32_W];
       for (int component = 0; component < GRADIENTS; component++) begin
         beat_data.lane[lane_index].grad[component] =
             req_grad[(lane_index*GRADIENTS+component)*FP32_W +: FP32_W];
@@ -116,17 +116,17 @@ module abt_fe
   // Retirement
   logic                   retire;
   logic [WARP_SLOT_W-1:0] retire_slot;
-  logic [WARP_SLOTS-1:0]  retire_mask;
+  logic [ WARP_SLOTS-1:0] retire_mask;
 
   assign retire = warp.done_valid && !warp.done_dropped && (warp.done_tag.beat == LAST_BEAT);
   assign retire_slot = warp.done_tag.slot;
   assign retire_mask = retire ? (WARP_SLOTS'(1) << retire_slot) : '0;
 
   // Issue selection
-  logic [WARP_SLOTS-1:0]  eligible;
-  logic [WARP_SLOTS-1:0]  oldest;
+  logic [ WARP_SLOTS-1:0] eligible;
+  logic [ WARP_SLOTS-1:0] oldest;
   logic [WARP_SLOT_W-1:0] pick_slot;
-  logic [BEAT_W-1:0]      pick_beat;
+  logic [     BEAT_W-1:0] pick_beat;
   logic                   pick_any;
   logic                   issue_enable;
   logic                   bank_blocked;
@@ -203,7 +203,7 @@ module abt_fe
           hold[warp.cmd_slot] <= 1'b0;
         end
         if (warp.cmd == PARK_CMD_CANCEL) begin
-          hold[warp.cmd_slot] <= 1'b0;
+          hold[warp.cmd_slot]   <= 1'b0;
           cancel[warp.cmd_slot] <= 1'b1;
         end
       end
@@ -219,7 +219,7 @@ module abt_fe
       if (retire) begin
         slot_valid[retire_slot] <= 1'b0;
         for (int slot = 0; slot < WARP_SLOTS; slot++) begin
-          older[slot][retire_slot] <= 1'b0;
+          older[slot][retire_slot]   <= 1'b0;
           same_id[slot][retire_slot] <= 1'b0;
         end
       end
@@ -349,9 +349,9 @@ module abt_fe
 
   // Fault records of the request RAM; a record that finds the FIFO full is
   // dropped because records are advisory and the result still says DATA_ERROR
-  fault_rec_t                 data_record;
-  logic                       fault_in_ready;
-  logic [FAULT_COUNT_W-1:0]   fault_count;
+  fault_rec_t                     data_record;
+  logic                           fault_in_ready;
+  logic       [FAULT_COUNT_W-1:0] fault_count;
 
   always_comb begin
     data_record = '0;
@@ -388,7 +388,7 @@ module abt_fe
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_event <= '0;
+      err_event  <= '0;
       perf_event <= '0;
     end else begin
       err_event <= '0;

@@ -7,24 +7,24 @@ module abt_fe_reqram
 #(
     parameter int unsigned DATA_W = 1312
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Write of an accepted beat
-    input  logic                   write_valid,
-    input  logic [WARP_SLOT_W-1:0] write_slot,
-    input  logic [BEAT_W-1:0]      write_beat,
-    input  logic [DATA_W-1:0]      write_data,
+    input logic                   write_valid,
+    input logic [WARP_SLOT_W-1:0] write_slot,
+    input logic [     BEAT_W-1:0] write_beat,
+    input logic [     DATA_W-1:0] write_data,
 
     // Bank that a read must avoid in this cycle
-    output logic                   blocked_valid,
-    output logic                   blocked_bank,
+    output logic blocked_valid,
+    output logic blocked_bank,
 
     // Read, data one cycle later
     input  logic                   read_valid,
     input  logic [WARP_SLOT_W-1:0] read_slot,
-    input  logic [BEAT_W-1:0]      read_beat,
-    output logic [DATA_W-1:0]      read_data,
+    input  logic [     BEAT_W-1:0] read_beat,
+    output logic [     DATA_W-1:0] read_data,
     output logic                   read_single_error,
     output logic                   read_double_error
 );
@@ -37,15 +37,15 @@ module abt_fe_reqram
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
 
   // Encode
-  logic [PAD_W-1:0]  write_padded;
+  logic [ PAD_W-1:0] write_padded;
   logic [CODE_W-1:0] write_code;
 
   assign write_padded = PAD_W'(write_data);
 
   for (genvar word = 0; word < WORDS; word++) begin : g_enc
     abt_secded_enc u_enc (
-        .data(write_padded[word*WORD_W +: WORD_W]),
-        .code(write_code[word*ECC_WORD_W +: ECC_WORD_W])
+        .data(write_padded[word*WORD_W+:WORD_W]),
+        .code(write_code[word*ECC_WORD_W+:ECC_WORD_W])
     );
   end
 
@@ -56,9 +56,9 @@ module abt_fe_reqram
   logic [BANK_ADDR_W-1:0] read_addr;
 
   assign write_bank = write_beat[0];
-  assign read_bank = read_beat[0];
+  assign read_bank  = read_beat[0];
   assign write_addr = {write_slot, write_beat[BEAT_W-1:1]};
-  assign read_addr = {read_slot, read_beat[BEAT_W-1:1]};
+  assign read_addr  = {read_slot, read_beat[BEAT_W-1:1]};
 
   // Write buffer
   // Beats arrive in order 0 to 7 and warps back to back, so consecutive writes
@@ -69,12 +69,12 @@ module abt_fe_reqram
   logic                   buffer_valid;
   logic                   buffer_bank;
   logic [BANK_ADDR_W-1:0] buffer_addr;
-  logic [CODE_W-1:0]      buffer_code;
+  logic [     CODE_W-1:0] buffer_code;
   logic                   buffer_load;
 
   assign blocked_valid = buffer_valid;
-  assign blocked_bank = buffer_bank;
-  assign buffer_load = write_valid && read_valid && (read_bank == write_bank);
+  assign blocked_bank  = buffer_bank;
+  assign buffer_load   = write_valid && read_valid && (read_bank == write_bank);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,8 +99,8 @@ module abt_fe_reqram
   logic [BANKS-1:0]                  bank_enable;
   logic [BANKS-1:0]                  bank_write;
   logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_addr;
-  logic [BANKS-1:0][CODE_W-1:0]      bank_wdata;
-  logic [BANKS-1:0][CODE_W-1:0]      bank_rdata;
+  logic [BANKS-1:0][     CODE_W-1:0] bank_wdata;
+  logic [BANKS-1:0][     CODE_W-1:0] bank_rdata;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     assign bank_read[bank] = read_valid && (read_bank == 1'(bank));
@@ -129,10 +129,10 @@ module abt_fe_reqram
   logic [CODE_W-1:0] read_code;
   /* verilator lint_off UNUSEDSIGNAL */
   // The pad bits above DATA_W are written as zero and only checked by ECC
-  logic [PAD_W-1:0]  read_padded;
+  logic [ PAD_W-1:0] read_padded;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WORDS-1:0]  word_single;
-  logic [WORDS-1:0]  word_double;
+  logic [ WORDS-1:0] word_single;
+  logic [ WORDS-1:0] word_double;
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
@@ -144,8 +144,8 @@ module abt_fe_reqram
 
   for (genvar word = 0; word < WORDS; word++) begin : g_dec
     abt_secded_dec u_dec (
-        .code(read_code[word*ECC_WORD_W +: ECC_WORD_W]),
-        .data(read_padded[word*WORD_W +: WORD_W]),
+        .code(read_code[word*ECC_WORD_W+:ECC_WORD_W]),
+        .data(read_padded[word*WORD_W+:WORD_W]),
         .single_error(word_single[word]),
         .double_error(word_double[word])
     );

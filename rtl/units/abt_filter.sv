@@ -187,7 +187,7 @@ module abt_filter
       stage_valid <= {stage_valid[STAGES-2:0], held_valid};
       if (corner_skip) begin
         stage_valid[STAGE_WEIGHT+1] <= 1'b0;
-        stage_valid[STAGE_CORNER] <= 1'b1;
+        stage_valid[STAGE_CORNER]   <= 1'b1;
       end
     end
   end

@@ -7,10 +7,10 @@
 module abt_fpfifo
   import abt_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    abt_stream_if.sink   entry_in,
-    abt_fpfifo_if.fifo   rd
+    input logic              clk,
+    input logic              rst_n,
+          abt_stream_if.sink entry_in,
+          abt_fpfifo_if.fifo rd
 );
   localparam int unsigned SIDE_W = $bits(fp_side_t);
   localparam int unsigned PAYLOAD_W = $bits(fp_payload_t);
@@ -27,33 +27,33 @@ module abt_fpfifo
   } buffered_t;
 
   // Pointers carry a wrap bit
-  logic [PTR_W-1:0] write_ptr_q;
-  logic [PTR_W-1:0] retire_ptr_q;
-  logic [PTR_W-1:0] read_ptr_q;
-  logic [PTR_W-1:0] fetch_ptr_q;
-  logic [PTR_W-1:0] retire_ptr_next;
-  logic             full;
-  logic             push;
+  logic      [PTR_W-1:0] write_ptr_q;
+  logic      [PTR_W-1:0] retire_ptr_q;
+  logic      [PTR_W-1:0] read_ptr_q;
+  logic      [PTR_W-1:0] fetch_ptr_q;
+  logic      [PTR_W-1:0] retire_ptr_next;
+  logic                  full;
+  logic                  push;
 
   // Prefetch
-  logic             fetch;
-  logic             fetch_landing_q;
-  buffered_t        buffer_q[BUFFER_DEPTH];
-  logic [1:0]       buffer_count_q;
-  logic             pop;
-  buffered_t        landed;
+  logic                  fetch;
+  logic                  fetch_landing_q;
+  buffered_t             buffer_q        [BUFFER_DEPTH];
+  logic      [      1:0] buffer_count_q;
+  logic                  pop;
+  buffered_t             landed;
 
   // Write side
   assign full = (write_ptr_q - retire_ptr_q) == PTR_W'(FPFIFO_DEPTH);
   assign entry_in.ready = !full;
   assign push = entry_in.valid && !full;
 
-  logic [SIDE_WORDS*WORD_W-1:0]       side_write_data;
-  logic [PAYLOAD_WORDS*WORD_W-1:0]    payload_write_data;
-  logic [SIDE_WORDS*ECC_WORD_W-1:0]   side_write_code;
+  logic [                SIDE_WORDS*WORD_W-1:0] side_write_data;
+  logic [             PAYLOAD_WORDS*WORD_W-1:0] payload_write_data;
+  logic [            SIDE_WORDS*ECC_WORD_W-1:0] side_write_code;
   logic [SIDE_COPIES*SIDE_WORDS*ECC_WORD_W-1:0] side_read_copies;
-  logic [PAYLOAD_WORDS*ECC_WORD_W-1:0] payload_write_code;
-  logic [PAYLOAD_WORDS*ECC_WORD_W-1:0] payload_read_code;
+  logic [         PAYLOAD_WORDS*ECC_WORD_W-1:0] payload_write_code;
+  logic [         PAYLOAD_WORDS*ECC_WORD_W-1:0] payload_read_code;
 
   assign side_write_data = (SIDE_WORDS * WORD_W)'(entry_in.data.side);
   assign payload_write_data = (PAYLOAD_WORDS * WORD_W)'(entry_in.data.payload);
@@ -76,8 +76,8 @@ module abt_fpfifo
       .DEPTH(FPFIFO_DEPTH),
       .WIDTH(SIDE_COPIES * SIDE_WORDS * ECC_WORD_W)
   ) u_side_ram (
-      .clk(clk),
-      .read(fetch),
+      .clk  (clk),
+      .read (fetch),
       .raddr(fetch_ptr_q[FPFIFO_PTR_W-1:0]),
       .rdata(side_read_copies),
       .write(push),
@@ -89,8 +89,8 @@ module abt_fpfifo
       .DEPTH(FPFIFO_DEPTH),
       .WIDTH(PAYLOAD_WORDS * ECC_WORD_W)
   ) u_payload_ram (
-      .clk(clk),
-      .read(fetch),
+      .clk  (clk),
+      .read (fetch),
       .raddr(fetch_ptr_q[FPFIFO_PTR_W-1:0]),
       .rdata(payload_read_code),
       .write(push),
@@ -101,11 +101,11 @@ module abt_fpfifo
   // Read check
   /* verilator lint_off UNUSEDSIGNAL */
   // padding above the side part and the payload
-  logic [SIDE_COPIES-1:0][SIDE_WORDS*WORD_W-1:0] side_read_data;
-  logic [PAYLOAD_WORDS*WORD_W-1:0]                payload_read_data;
+  logic [         SIDE_COPIES-1:0][SIDE_WORDS*WORD_W-1:0] side_read_data;
+  logic [PAYLOAD_WORDS*WORD_W-1:0]                        payload_read_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SIDE_COPIES-1:0][SIDE_WORDS-1:0]        side_double;
-  logic [PAYLOAD_WORDS-1:0]                      payload_double;
+  logic [         SIDE_COPIES-1:0][       SIDE_WORDS-1:0] side_double;
+  logic [       PAYLOAD_WORDS-1:0]                        payload_double;
 
   for (genvar copy = 0; copy < SIDE_COPIES; copy++) begin : g_side_copy
     for (genvar word = 0; word < SIDE_WORDS; word++) begin : g_side_dec
@@ -195,7 +195,7 @@ module abt_fpfifo
           fetch_ptr_q <= fetch_ptr_q + 1'b1;
         end
         fetch_landing_q <= fetch;
-        buffer_count_q <= buffer_count_q - 2'(pop) + 2'(fetch_landing_q);
+        buffer_count_q  <= buffer_count_q - 2'(pop) + 2'(fetch_landing_q);
       end
     end
   end

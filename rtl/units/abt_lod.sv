@@ -6,10 +6,10 @@
 module abt_lod
   import abt_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    abt_stream_if.sink   quad_in,
-    abt_stream_if.source quad_out
+    input logic                clk,
+    input logic                rst_n,
+          abt_stream_if.sink   quad_in,
+          abt_stream_if.source quad_out
 );
   localparam int unsigned STAGES = 5;
 
@@ -24,15 +24,15 @@ module abt_lod
     samp_state_t            samp;
   } carry_t;
 
-  quad_face_t              in_quad;
-  logic                    advance;
-  logic                    skid_ready;
-  logic [STAGES-1:0]       stage_valid;
-  carry_t                  carry [STAGES];
-  logic [LANES-1:0]        lane_active;
-  lane_lod_t [LANES-1:0]   lane_result;
-  logic [PROBE_W-1:0]      max_probes;
-  quad_lod_t               exit_quad;
+  quad_face_t               in_quad;
+  logic                     advance;
+  logic                     skid_ready;
+  logic       [ STAGES-1:0] stage_valid;
+  carry_t                   carry       [STAGES];
+  logic       [  LANES-1:0] lane_active;
+  lane_lod_t  [  LANES-1:0] lane_result;
+  logic       [PROBE_W-1:0] max_probes;
+  quad_lod_t                exit_quad;
 
   assign in_quad = quad_in.data;
   assign advance = skid_ready;

@@ -6,19 +6,19 @@ module abt_lod_lane
   import abt_pkg::*;
   import abt_lod_tables_pkg::*;
 (
-    input  logic             clk,
-    input  logic             enable,
-    input  lane_face_t       lane_in,
-    input  logic             active_in,
-    input  op_e              op,
-    input  logic [DIM_W-1:0] width_m1,
-    input  logic [DIM_W-1:0] height_m1,
-    input  logic [LEVEL_W-1:0] levels_m1,
+    input  logic                      clk,
+    input  logic                      enable,
+    input  lane_face_t                lane_in,
+    input  logic                      active_in,
+    input  op_e                       op,
+    input  logic        [  DIM_W-1:0] width_m1,
+    input  logic        [  DIM_W-1:0] height_m1,
+    input  logic        [LEVEL_W-1:0] levels_m1,
     // Address modes are not read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  samp_state_t      samp,
+    input  samp_state_t               samp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lane_lod_t        lane_out
+    output lane_lod_t                 lane_out
 );
   localparam int unsigned SIZE_LOG_W = 12;
   localparam int unsigned ETA_W = LOG_W + 1;
@@ -33,12 +33,12 @@ module abt_lod_lane
 
   // Sampler fields read after the first stage
   typedef struct packed {
-    logic                 mag_linear;
-    logic                 min_linear;
-    mip_mode_e            mip_mode;
-    logic [4:0]           max_aniso;
-    logic [CLAMP_W-1:0]   min_lod;
-    logic [CLAMP_W-1:0]   max_lod;
+    logic               mag_linear;
+    logic               min_linear;
+    mip_mode_e          mip_mode;
+    logic [4:0]         max_aniso;
+    logic [CLAMP_W-1:0] min_lod;
+    logic [CLAMP_W-1:0] max_lod;
   } lod_samp_t;
 
   typedef enum int unsigned {
@@ -50,9 +50,9 @@ module abt_lod_lane
 
   // FP32 to signed Q8.8, rounded toward minus infinity and saturated; NaN and denormals are zero
   function automatic logic signed [LOG_W-1:0] to_fixed(input logic [FP32_W-1:0] value);
-    logic [7:0]  exponent;
+    logic [ 7:0] exponent;
     logic [23:0] mantissa;
-    logic [4:0]  shift;
+    logic [ 4:0] shift;
     logic [23:0] magnitude;
     logic        sticky;
     exponent = value[30:23];
@@ -87,20 +87,21 @@ module abt_lod_lane
     /* verilator lint_off UNUSEDSIGNAL */
     logic [DIM_W:0] normal;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [3:0]     msb;
+    logic [    3:0] msb;
     size = {1'b0, size_m1} + 1'b1;
-    msb = '0;
+    msb  = '0;
     for (int bit_index = 0; bit_index <= DIM_W; bit_index++) begin
       if (size[bit_index]) begin
         msb = 4'(bit_index);
       end
     end
-    normal = size << (4'(DIM_W) - msb);
+    normal   = size << (4'(DIM_W) - msb);
     size_log = {msb, LOG2_MANT[normal[DIM_W-1:DIM_W-LOG_MANT_INDEX_W]]};
   endfunction
 
   // log2 of a derivative plus log2 of the texture size, saturated to Q8.8
-  function automatic logic signed [LOG_W-1:0] add_size(input logic [LOG_W-1:0] deriv_log, input logic [SIZE_LOG_W-1:0] size);
+  function automatic logic signed [LOG_W-1:0] add_size(input logic [LOG_W-1:0] deriv_log,
+                                                       input logic [SIZE_LOG_W-1:0] size);
     logic signed [LOG_W:0] sum;
     sum = (LOG_W + 1)'($signed(deriv_log)) + $signed((LOG_W + 1)'(size));
     if (sum > $signed((LOG_W + 1)'(FIXED_MAX))) begin
@@ -122,8 +123,8 @@ module abt_lod_lane
   endfunction
 
   // Stage 0: logs of the derivatives and of the texture size, LOD input in fixed point
-  logic [DERIVS-1:0][FP32_W-1:0]        deriv;
-  logic [DERIVS-1:0][LOG_W-1:0]         deriv_log;
+  logic [DERIVS-1:0][FP32_W-1:0] deriv;
+  logic [DERIVS-1:0][ LOG_W-1:0] deriv_log;
 
   assign deriv[DERIV_DSDX] = lane_in.dsdx;
   assign deriv[DERIV_DTDX] = lane_in.dtdx;
@@ -133,24 +134,24 @@ module abt_lod_lane
   for (genvar index = 0; index < DERIVS; index++) begin : g_log
     abt_lod_log2 u_log2 (
         .value(deriv[index]),
-        .log(deriv_log[index])
+        .log  (deriv_log[index])
     );
   end
 
-  logic                                 s1_active;
-  logic [FP32_W-1:0]                    s1_s;
-  logic [FP32_W-1:0]                    s1_t;
-  logic [LAYER_W-1:0]                   s1_layer;
-  logic                                 s1_explicit;
-  logic                                 s1_shader_bias;
-  logic [DERIVS-1:0][LOG_W-1:0]         s1_log;
-  logic [DERIVS-1:0][FP32_W-1:0]        s1_step;
-  logic [SIZE_LOG_W-1:0]                s1_width_log;
-  logic [SIZE_LOG_W-1:0]                s1_height_log;
-  logic signed [LOG_W-1:0]              s1_lod;
-  logic [LEVEL_W-1:0]                   s1_levels_m1;
-  logic signed [LOG_W-1:0]              s1_sampler_bias;
-  lod_samp_t                            s1_samp;
+  logic                                     s1_active;
+  logic        [    FP32_W-1:0]             s1_s;
+  logic        [    FP32_W-1:0]             s1_t;
+  logic        [   LAYER_W-1:0]             s1_layer;
+  logic                                     s1_explicit;
+  logic                                     s1_shader_bias;
+  logic        [    DERIVS-1:0][ LOG_W-1:0] s1_log;
+  logic        [    DERIVS-1:0][FP32_W-1:0] s1_step;
+  logic        [SIZE_LOG_W-1:0]             s1_width_log;
+  logic        [SIZE_LOG_W-1:0]             s1_height_log;
+  logic signed [     LOG_W-1:0]             s1_lod;
+  logic        [   LEVEL_W-1:0]             s1_levels_m1;
+  logic signed [     LOG_W-1:0]             s1_sampler_bias;
+  lod_samp_t                                s1_samp;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -181,32 +182,33 @@ module abt_lod_lane
   end
 
   // Stage 1: scale to texels with saturation, rho per screen axis by the larger component, total bias
-  logic signed [LOG_W-1:0] scaled [DERIVS];
+  logic signed [LOG_W-1:0] scaled[DERIVS];
   logic signed [LOG_W-1:0] rho_x;
   logic signed [LOG_W-1:0] rho_y;
-  logic signed [LOG_W:0]   bias_sum;
+  logic signed [LOG_W:0] bias_sum;
 
   always_comb begin
     for (int index = 0; index < DERIVS; index++) begin
-      scaled[index] = add_size(s1_log[index], (index == DERIV_DSDX || index == DERIV_DSDY) ? s1_width_log : s1_height_log);
+      scaled[index] = add_size(s1_log[index], (index == DERIV_DSDX || index == DERIV_DSDY) ?
+                               s1_width_log : s1_height_log);
     end
     rho_x = (scaled[DERIV_DSDX] >= scaled[DERIV_DTDX]) ? scaled[DERIV_DSDX] : scaled[DERIV_DTDX];
     rho_y = (scaled[DERIV_DSDY] >= scaled[DERIV_DTDY]) ? scaled[DERIV_DSDY] : scaled[DERIV_DTDY];
     bias_sum = (LOG_W + 1)'(s1_sampler_bias) + (s1_shader_bias ? (LOG_W + 1)'(s1_lod) : '0);
   end
 
-  logic                                 s2_active;
-  logic [FP32_W-1:0]                    s2_s;
-  logic [FP32_W-1:0]                    s2_t;
-  logic [LAYER_W-1:0]                   s2_layer;
-  logic                                 s2_explicit;
-  logic [DERIVS-1:0][FP32_W-1:0]        s2_step;
-  logic signed [LOG_W-1:0]              s2_rho_x;
-  logic signed [LOG_W-1:0]              s2_rho_y;
-  logic signed [LOG_W-1:0]              s2_lod;
-  logic signed [LOG_W:0]                s2_bias;
-  logic [LEVEL_W-1:0]                   s2_levels_m1;
-  lod_samp_t                            s2_samp;
+  logic                                  s2_active;
+  logic        [ FP32_W-1:0]             s2_s;
+  logic        [ FP32_W-1:0]             s2_t;
+  logic        [LAYER_W-1:0]             s2_layer;
+  logic                                  s2_explicit;
+  logic        [ DERIVS-1:0][FP32_W-1:0] s2_step;
+  logic signed [  LOG_W-1:0]             s2_rho_x;
+  logic signed [  LOG_W-1:0]             s2_rho_y;
+  logic signed [  LOG_W-1:0]             s2_lod;
+  logic signed [    LOG_W:0]             s2_bias;
+  logic        [LEVEL_W-1:0]             s2_levels_m1;
+  lod_samp_t                             s2_samp;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -226,10 +228,10 @@ module abt_lod_lane
   end
 
   // Stage 2: major axis and the anisotropy ratio
-  logic                       x_major;
-  logic signed [LOG_W-1:0]    rho_max;
-  logic signed [LOG_W-1:0]    rho_min;
-  logic [ETA_W-1:0]           eta;
+  logic                    x_major;
+  logic signed [LOG_W-1:0] rho_max;
+  logic signed [LOG_W-1:0] rho_min;
+  logic        [ETA_W-1:0] eta;
 
   always_comb begin
     x_major = (s2_rho_x >= s2_rho_y);
@@ -238,19 +240,19 @@ module abt_lod_lane
     eta = ETA_W'(ETA_W'(rho_max) - ETA_W'(rho_min));
   end
 
-  logic                                 s3_active;
-  logic [FP32_W-1:0]                    s3_s;
-  logic [FP32_W-1:0]                    s3_t;
-  logic [LAYER_W-1:0]                   s3_layer;
-  logic                                 s3_explicit;
-  logic [FP32_W-1:0]                    s3_step_s;
-  logic [FP32_W-1:0]                    s3_step_t;
-  logic signed [LOG_W-1:0]              s3_rho_max;
-  logic [ETA_W-1:0]                     s3_eta;
-  logic signed [LOG_W-1:0]              s3_lod;
-  logic signed [LOG_W:0]                s3_bias;
-  logic [LEVEL_W-1:0]                   s3_levels_m1;
-  lod_samp_t                            s3_samp;
+  logic                      s3_active;
+  logic        [ FP32_W-1:0] s3_s;
+  logic        [ FP32_W-1:0] s3_t;
+  logic        [LAYER_W-1:0] s3_layer;
+  logic                      s3_explicit;
+  logic        [ FP32_W-1:0] s3_step_s;
+  logic        [ FP32_W-1:0] s3_step_t;
+  logic signed [  LOG_W-1:0] s3_rho_max;
+  logic        [  ETA_W-1:0] s3_eta;
+  logic signed [  LOG_W-1:0] s3_lod;
+  logic signed [    LOG_W:0] s3_bias;
+  logic        [LEVEL_W-1:0] s3_levels_m1;
+  lod_samp_t                 s3_samp;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -271,17 +273,17 @@ module abt_lod_lane
   end
 
   // Stage 3: clamp the ratio, probe count by table compare, base lambda
-  logic [11:0]                aniso_log;
-  logic                       eta_over;
-  logic [11:0]                eta_clamped;
-  logic [PROBE_W-1:0]         probes_below;
-  logic [PROBE_W-1:0]         probes;
-  logic signed [LOG_W-1:0]    lambda_diff;
-  logic signed [LOG_W-1:0]    lambda_base;
+  logic        [       11:0] aniso_log;
+  logic                      eta_over;
+  logic        [       11:0] eta_clamped;
+  logic        [PROBE_W-1:0] probes_below;
+  logic        [PROBE_W-1:0] probes;
+  logic signed [  LOG_W-1:0] lambda_diff;
+  logic signed [  LOG_W-1:0] lambda_base;
 
   always_comb begin
     // max_aniso 16 is 5'b10000, so the low four bits minus one index every valid value
-    aniso_log = LOG2_PROBES[4'(s3_samp.max_aniso[3:0] - 4'd1)];
+    aniso_log = LOG2_PROBES[4'(s3_samp.max_aniso[3:0]-4'd1)];
     eta_over = (s3_eta > ETA_W'(aniso_log));
     eta_clamped = eta_over ? aniso_log : s3_eta[11:0];
 
@@ -304,21 +306,21 @@ module abt_lod_lane
     lambda_base = s3_explicit ? s3_lod : lambda_diff;
   end
 
-  logic                                 s4_active;
-  logic [FP32_W-1:0]                    s4_s;
-  logic [FP32_W-1:0]                    s4_t;
-  logic [LAYER_W-1:0]                   s4_layer;
-  logic [FP32_W-1:0]                    s4_step_s;
-  logic [FP32_W-1:0]                    s4_step_t;
-  logic [PROBE_W-1:0]                   s4_probes;
-  logic signed [LOG_W-1:0]              s4_lambda_base;
-  logic signed [LOG_W:0]                s4_bias;
-  logic [LEVEL_W-1:0]                   s4_levels_m1;
-  logic [CLAMP_W-1:0]                   s4_min_lod;
-  logic [CLAMP_W-1:0]                   s4_max_lod;
-  logic                                 s4_mag_linear;
-  logic                                 s4_min_linear;
-  mip_mode_e                            s4_mip_mode;
+  logic                      s4_active;
+  logic        [ FP32_W-1:0] s4_s;
+  logic        [ FP32_W-1:0] s4_t;
+  logic        [LAYER_W-1:0] s4_layer;
+  logic        [ FP32_W-1:0] s4_step_s;
+  logic        [ FP32_W-1:0] s4_step_t;
+  logic        [PROBE_W-1:0] s4_probes;
+  logic signed [  LOG_W-1:0] s4_lambda_base;
+  logic signed [    LOG_W:0] s4_bias;
+  logic        [LEVEL_W-1:0] s4_levels_m1;
+  logic        [CLAMP_W-1:0] s4_min_lod;
+  logic        [CLAMP_W-1:0] s4_max_lod;
+  logic                      s4_mag_linear;
+  logic                      s4_min_linear;
+  mip_mode_e                 s4_mip_mode;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -343,7 +345,7 @@ module abt_lod_lane
   // Stage 4: bias and clamp to the sampler's LOD range; the 16-bit saturation of the
   // biased value cannot move it across the clamp range, so it is not applied
   logic signed [LAMBDA_W-1:0] lambda;
-  logic [CLAMP_W-1:0]         lambda_clamped;
+  logic        [ CLAMP_W-1:0] lambda_clamped;
 
   always_comb begin
     lambda = LAMBDA_W'(s4_lambda_base) + LAMBDA_W'(s4_bias);
@@ -356,18 +358,18 @@ module abt_lod_lane
     end
   end
 
-  logic                                 s5_active;
-  logic [FP32_W-1:0]                    s5_s;
-  logic [FP32_W-1:0]                    s5_t;
-  logic [LAYER_W-1:0]                   s5_layer;
-  logic [FP32_W-1:0]                    s5_step_s;
-  logic [FP32_W-1:0]                    s5_step_t;
-  logic [PROBE_W-1:0]                   s5_probes;
-  logic [CLAMP_W-1:0]                   s5_lambda;
-  logic [LEVEL_W-1:0]                   s5_levels_m1;
-  logic                                 s5_mag_linear;
-  logic                                 s5_min_linear;
-  mip_mode_e                            s5_mip_mode;
+  logic                    s5_active;
+  logic      [ FP32_W-1:0] s5_s;
+  logic      [ FP32_W-1:0] s5_t;
+  logic      [LAYER_W-1:0] s5_layer;
+  logic      [ FP32_W-1:0] s5_step_s;
+  logic      [ FP32_W-1:0] s5_step_t;
+  logic      [PROBE_W-1:0] s5_probes;
+  logic      [CLAMP_W-1:0] s5_lambda;
+  logic      [LEVEL_W-1:0] s5_levels_m1;
+  logic                    s5_mag_linear;
+  logic                    s5_min_linear;
+  mip_mode_e               s5_mip_mode;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -387,9 +389,9 @@ module abt_lod_lane
   end
 
   // Stage 5: filter within a level and level selection
-  logic [LEVEL_W:0]      nearest_level;
-  logic [LEVEL_W-1:0]    floor_level;
-  logic [LEVEL_W-1:0]    level;
+  logic [     LEVEL_W:0] nearest_level;
+  logic [   LEVEL_W-1:0] floor_level;
+  logic [   LEVEL_W-1:0] level;
   logic [LOD_FRAC_W-1:0] level_frac;
 
   assign nearest_level = (LEVEL_W + 1)'(({1'b0, s5_lambda} + (CLAMP_W + 1)'(NEAREST_ROUND)) >> LOD_FRAC_W);

@@ -5,21 +5,25 @@ module abt_lod_log2
 (
     // The sign is not read: the log is of the magnitude
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [FP32_W-1:0]       value,
+    input  logic        [FP32_W-1:0] value,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic signed [LOG_W-1:0] log
+    output logic signed [ LOG_W-1:0] log
 );
   localparam int unsigned EXP_BIAS = 127;
   localparam logic [7:0] EXP_MAX = 8'hFF;
   localparam logic signed [LOG_W-1:0] LOG_MAX = 16'sh7FFF;
 
-  logic [7:0]                  exponent;
-  logic signed [LOG_W-1:0]     exponent_part;
-  logic [LOG_MANT_INDEX_W-1:0] index;
+  logic        [                 7:0] exponent;
+  logic signed [           LOG_W-1:0] exponent_part;
+  logic        [LOG_MANT_INDEX_W-1:0] index;
 
   assign exponent = value[30:23];
   assign index = value[22:22-LOG_MANT_INDEX_W+1];
-  assign exponent_part = $signed({exponent, {LOD_FRAC_W{1'b0}}}) - $signed(LOG_W'(EXP_BIAS << LOD_FRAC_W));
+  assign exponent_part = $signed(
+      {exponent, {LOD_FRAC_W{1'b0}}}
+  ) - $signed(
+      LOG_W'(EXP_BIAS << LOD_FRAC_W)
+  );
 
   always_comb begin
     if (exponent == '0) begin

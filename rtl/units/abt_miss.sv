@@ -6,27 +6,27 @@
 module abt_miss
   import abt_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    abt_line_if.miss                 line,
-    abt_xlate_if.miss                xlate,
-    abt_axi_rd_if.engine             client,
-    output logic                     m_axi_arvalid,
-    input  logic                     m_axi_arready,
-    output logic [AXI_ID_W-1:0]      m_axi_arid,
-    output logic [AXI_ADDR_W-1:0]    m_axi_araddr,
-    output logic [7:0]               m_axi_arlen,
-    output logic [2:0]               m_axi_arsize,
-    output logic [1:0]               m_axi_arburst,
-    input  logic                     m_axi_rvalid,
-    output logic                     m_axi_rready,
-    input  logic [AXI_ID_W-1:0]      m_axi_rid,
-    input  logic [AXI_DATA_W-1:0]    m_axi_rdata,
-    input  logic [1:0]               m_axi_rresp,
-    input  logic                     m_axi_rlast,
-    abt_stream_if.source             fault_out,
-    output logic [ERR_COUNTERS-1:0]  err_event,
-    output logic [PERF_COUNTERS-1:0] perf_event
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           abt_line_if.miss                         line,
+           abt_xlate_if.miss                        xlate,
+           abt_axi_rd_if.engine                     client,
+    output logic                                    m_axi_arvalid,
+    input  logic                                    m_axi_arready,
+    output logic                [     AXI_ID_W-1:0] m_axi_arid,
+    output logic                [   AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic                [              7:0] m_axi_arlen,
+    output logic                [              2:0] m_axi_arsize,
+    output logic                [              1:0] m_axi_arburst,
+    input  logic                                    m_axi_rvalid,
+    output logic                                    m_axi_rready,
+    input  logic                [     AXI_ID_W-1:0] m_axi_rid,
+    input  logic                [   AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic                [              1:0] m_axi_rresp,
+    input  logic                                    m_axi_rlast,
+           abt_stream_if.source                     fault_out,
+    output logic                [ ERR_COUNTERS-1:0] err_event,
+    output logic                [PERF_COUNTERS-1:0] perf_event
 );
   localparam int unsigned ENTRY_W = $clog2(FILL_ENTRIES);
   localparam int unsigned COUNT_W = ENTRY_W + 1;
@@ -93,163 +93,163 @@ module abt_miss
   endfunction
 
   // Entry table
-  entry_state_e                entry_state_q[FILL_ENTRIES];
-  close_kind_e                 entry_close_kind_q[FILL_ENTRIES];
-  logic [FILL_ENTRIES-1:0]     entry_beat_q;
-  logic [FILL_ENTRIES-1:0]     entry_error_q;
-  logic [FILL_ENTRIES-1:0]     entry_drop_q;
-  logic [STORED_REF_W-1:0]     entry_ref_q[FILL_ENTRIES];
-  logic [FILL_ENTRIES-1:0]     entry_free;
-  logic [FILL_ENTRIES-1:0]     entry_xlate;
-  logic [FILL_ENTRIES-1:0]     entry_ar;
-  logic [CLOSE_CANDIDATES-1:0] entry_close;
+  entry_state_e                        entry_state_q           [FILL_ENTRIES];
+  close_kind_e                         entry_close_kind_q      [FILL_ENTRIES];
+  logic         [    FILL_ENTRIES-1:0] entry_beat_q;
+  logic         [    FILL_ENTRIES-1:0] entry_error_q;
+  logic         [    FILL_ENTRIES-1:0] entry_drop_q;
+  logic         [    STORED_REF_W-1:0] entry_ref_q             [FILL_ENTRIES];
+  logic         [    FILL_ENTRIES-1:0] entry_free;
+  logic         [    FILL_ENTRIES-1:0] entry_xlate;
+  logic         [    FILL_ENTRIES-1:0] entry_ar;
+  logic         [CLOSE_CANDIDATES-1:0] entry_close;
 
   // Slot owners and recorded physical addresses
-  logic                        slot_release;
-  logic [SLOT_W-1:0]           slot_release_slot;
-  logic                        pa_good;
-  logic [LINE_PA_W-1:0]        pa_lookup;
+  logic                                slot_release;
+  logic         [          SLOT_W-1:0] slot_release_slot;
+  logic                                pa_good;
+  logic         [       LINE_PA_W-1:0] pa_lookup;
 
   // Allocation
-  logic                        alloc_found;
-  logic [ENTRY_W-1:0]          alloc_entry;
-  logic                        alloc_fire;
-  logic [COUNT_W-1:0]          free_count_q;
-  logic                        fill_freed;
-  logic                        close_freed;
-  logic [ECC_WORD_W-1:0]       alloc_ref_code;
-  logic [ECC_WORD_W-1:0]       alloc_word_code;
+  logic                                alloc_found;
+  logic         [         ENTRY_W-1:0] alloc_entry;
+  logic                                alloc_fire;
+  logic         [         COUNT_W-1:0] free_count_q;
+  logic                                fill_freed;
+  logic                                close_freed;
+  logic         [      ECC_WORD_W-1:0] alloc_ref_code;
+  logic         [      ECC_WORD_W-1:0] alloc_word_code;
 
   // Entry word RAM, shared by translation issue and entry close
-  logic                        word_read;
-  logic [ENTRY_W-1:0]          word_raddr;
-  logic [ECC_WORD_W-1:0]       word_rdata;
-  logic [ECC_DATA_W-1:0]       word_data;
-  logic                        word_bad;
-  entry_word_t                 word_fields;
+  logic                                word_read;
+  logic         [         ENTRY_W-1:0] word_raddr;
+  logic         [      ECC_WORD_W-1:0] word_rdata;
+  logic         [      ECC_DATA_W-1:0] word_data;
+  logic                                word_bad;
+  entry_word_t                         word_fields;
 
   // Translation issue
-  logic                        x_found;
-  logic [ENTRY_W-1:0]          x_entry;
-  logic                        x_credit;
-  logic                        x0_refetch;
-  logic                        x0_fill;
-  logic                        x1_valid_q;
-  logic                        x1_refetch_q;
-  logic [ENTRY_W-1:0]          x1_entry_q;
-  logic                        x1_push;
-  logic                        x1_meta;
-  xlate_req_t                  x1_request;
-  xlate_req_t                  xq_out;
-  logic [QUEUE_COUNT_W-1:0]    xq_count;
+  logic                                x_found;
+  logic         [         ENTRY_W-1:0] x_entry;
+  logic                                x_credit;
+  logic                                x0_refetch;
+  logic                                x0_fill;
+  logic                                x1_valid_q;
+  logic                                x1_refetch_q;
+  logic         [         ENTRY_W-1:0] x1_entry_q;
+  logic                                x1_push;
+  logic                                x1_meta;
+  xlate_req_t                          x1_request;
+  xlate_req_t                          xq_out;
+  logic         [   QUEUE_COUNT_W-1:0] xq_count;
 
   // Translation response
-  logic                        rsp_fill;
-  logic [ENTRY_W-1:0]          rsp_entry;
-  logic [ECC_WORD_W-1:0]       rsp_ppn_code;
+  logic                                rsp_fill;
+  logic         [         ENTRY_W-1:0] rsp_entry;
+  logic         [      ECC_WORD_W-1:0] rsp_ppn_code;
 
   // AR issue of fills
-  logic                        a_found;
-  logic [ENTRY_W-1:0]          a_entry;
-  logic                        a_credit;
-  logic                        a0_go;
-  logic                        a1_valid_q;
-  logic [ENTRY_W-1:0]          a1_entry_q;
-  logic [ECC_WORD_W-1:0]       ppn_rdata;
-  logic [ECC_DATA_W-1:0]       ppn_data;
-  logic                        ppn_bad;
-  logic [ECC_DATA_W-1:0]       a1_ref_data;
-  logic                        a1_ref_bad;
-  entry_ref_t                  a1_ref;
-  logic [LINE_PA_W-1:0]        a1_line_pa;
-  logic                        a1_push;
-  logic                        a1_meta;
-  fill_ar_t                    aq_out;
-  logic                        aq_valid;
-  logic [QUEUE_COUNT_W-1:0]    aq_count;
+  logic                                a_found;
+  logic         [         ENTRY_W-1:0] a_entry;
+  logic                                a_credit;
+  logic                                a0_go;
+  logic                                a1_valid_q;
+  logic         [         ENTRY_W-1:0] a1_entry_q;
+  logic         [      ECC_WORD_W-1:0] ppn_rdata;
+  logic         [      ECC_DATA_W-1:0] ppn_data;
+  logic                                ppn_bad;
+  logic         [      ECC_DATA_W-1:0] a1_ref_data;
+  logic                                a1_ref_bad;
+  entry_ref_t                          a1_ref;
+  logic         [       LINE_PA_W-1:0] a1_line_pa;
+  logic                                a1_push;
+  logic                                a1_meta;
+  fill_ar_t                            aq_out;
+  logic                                aq_valid;
+  logic         [   QUEUE_COUNT_W-1:0] aq_count;
 
   // AR channel
-  logic                        ar_valid_q;
-  logic [AXI_ID_W-1:0]         ar_id_q;
-  logic [AXI_ADDR_W-1:0]       ar_addr_q;
-  logic [7:0]                  ar_len_q;
-  logic [2:0]                  ar_size_q;
-  logic [1:0]                  ar_burst_q;
-  logic                        ar_load;
-  logic                        refetch_ar_go;
-  logic                        client_ar_go;
-  logic                        fill_ar_go;
+  logic                                ar_valid_q;
+  logic         [        AXI_ID_W-1:0] ar_id_q;
+  logic         [      AXI_ADDR_W-1:0] ar_addr_q;
+  logic         [                 7:0] ar_len_q;
+  logic         [                 2:0] ar_size_q;
+  logic         [                 1:0] ar_burst_q;
+  logic                                ar_load;
+  logic                                refetch_ar_go;
+  logic                                client_ar_go;
+  logic                                fill_ar_go;
 
   // R beats
-  logic [ENTRY_W-1:0]          r_entry;
-  logic                        r_valid;
-  logic                        r_fill;
-  logic                        r_refetch;
-  logic                        r_error;
-  logic                        r_last;
-  logic                        r_drop;
-  logic                        r_new_drop;
-  logic                        r_line_error;
-  logic                        r_done;
-  logic [SLOT_W-1:0]           r_slot;
+  logic         [         ENTRY_W-1:0] r_entry;
+  logic                                r_valid;
+  logic                                r_fill;
+  logic                                r_refetch;
+  logic                                r_error;
+  logic                                r_last;
+  logic                                r_drop;
+  logic                                r_new_drop;
+  logic                                r_line_error;
+  logic                                r_done;
+  logic         [          SLOT_W-1:0] r_slot;
 
   // Line state updates
-  logic                        update_from_r;
-  logic                        update_from_close;
-  logic                        update_from_refetch;
-  logic                        update_valid_q;
-  logic [SLOT_W-1:0]           update_slot_q;
-  line_state_e                 update_state_q;
-  logic                        update_xlate_q;
-  logic                        update_data_error_q;
+  logic                                update_from_r;
+  logic                                update_from_close;
+  logic                                update_from_refetch;
+  logic                                update_valid_q;
+  logic         [          SLOT_W-1:0] update_slot_q;
+  line_state_e                         update_state_q;
+  logic                                update_xlate_q;
+  logic                                update_data_error_q;
 
   // Refetch entry
-  logic [SLOT_W-1:0]           refetch_slot;
-  logic                        refetch_owned;
-  logic                        refetch_update_want;
-  logic                        refetch_xlate_want;
-  logic [LINE_VA_W-1:0]        refetch_va;
-  logic                        refetch_rsp;
-  logic                        refetch_ar_want;
-  logic [LINE_PA_W-1:0]        refetch_pa;
-  logic                        refetch_beat_wait;
-  logic                        refetch_beat_second;
-  logic                        refetch_beat_drop;
-  logic                        refetch_error_held;
-  logic                        refetch_close;
-  logic                        refetch_close_bus;
-  logic                        refetch_close_xlate;
-  logic                        refetch_slot_good;
-  logic                        refetch_va_good;
-  logic                        refetch_lost;
+  logic         [          SLOT_W-1:0] refetch_slot;
+  logic                                refetch_owned;
+  logic                                refetch_update_want;
+  logic                                refetch_xlate_want;
+  logic         [       LINE_VA_W-1:0] refetch_va;
+  logic                                refetch_rsp;
+  logic                                refetch_ar_want;
+  logic         [       LINE_PA_W-1:0] refetch_pa;
+  logic                                refetch_beat_wait;
+  logic                                refetch_beat_second;
+  logic                                refetch_beat_drop;
+  logic                                refetch_error_held;
+  logic                                refetch_close;
+  logic                                refetch_close_bus;
+  logic                                refetch_close_xlate;
+  logic                                refetch_slot_good;
+  logic                                refetch_va_good;
+  logic                                refetch_lost;
 
   // Entry close: line ERROR and fault record
-  logic                        close_word_read;
-  logic [ENTRY_W-1:0]          close_word_entry;
-  logic [CLOSE_INDEX_W-1:0]    close_entry;
-  logic                        close_is_refetch;
-  close_kind_e                 close_kind;
-  logic [ECC_DATA_W-1:0]       close_ref_data;
-  logic                        close_ref_bad;
-  entry_ref_t                  close_ref;
-  logic                        close_update_valid;
-  logic [SLOT_W-1:0]           close_update_slot;
-  logic                        close_update_xlate;
-  logic                        close_update_data_error;
-  logic                        close_done;
-  logic                        close_meta;
+  logic                                close_word_read;
+  logic         [         ENTRY_W-1:0] close_word_entry;
+  logic         [   CLOSE_INDEX_W-1:0] close_entry;
+  logic                                close_is_refetch;
+  close_kind_e                         close_kind;
+  logic         [      ECC_DATA_W-1:0] close_ref_data;
+  logic                                close_ref_bad;
+  entry_ref_t                          close_ref;
+  logic                                close_update_valid;
+  logic         [          SLOT_W-1:0] close_update_slot;
+  logic                                close_update_xlate;
+  logic                                close_update_data_error;
+  logic                                close_done;
+  logic                                close_meta;
 
   // Corrected words and queue space need no action
-  logic                        word_corrected;
-  logic                        ppn_corrected;
-  logic                        a1_ref_corrected;
-  logic                        close_ref_corrected;
-  logic                        xq_ready;
-  logic                        aq_ready;
+  logic                                word_corrected;
+  logic                                ppn_corrected;
+  logic                                a1_ref_corrected;
+  logic                                close_ref_corrected;
+  logic                                xq_ready;
+  logic                                aq_ready;
 
   // Events
-  logic [ERR_COUNTERS-1:0]     err_event_q;
-  logic [PERF_COUNTERS-1:0]    perf_event_q;
+  logic         [    ERR_COUNTERS-1:0] err_event_q;
+  logic         [   PERF_COUNTERS-1:0] perf_event_q;
 
   always_comb begin
     for (int e = 0; e < FILL_ENTRIES; e++) begin
@@ -263,7 +263,7 @@ module abt_miss
 
   // Allocation
   abt_miss_pick #(
-      .WIDTH(FILL_ENTRIES),
+      .WIDTH (FILL_ENTRIES),
       .ROTATE(1'b0)
   ) u_free_pick (
       .clk(clk),
@@ -304,7 +304,9 @@ module abt_miss
 
   always_ff @(posedge clk) begin
     if (alloc_fire) begin
-      entry_ref_q[alloc_entry] <= {alloc_ref_code[ECC_WORD_W-1:ECC_DATA_W], alloc_ref_code[REF_W-1:0]};
+      entry_ref_q[alloc_entry] <= {
+        alloc_ref_code[ECC_WORD_W-1:ECC_DATA_W], alloc_ref_code[REF_W-1:0]
+      };
     end
   end
 
@@ -312,8 +314,8 @@ module abt_miss
       .DEPTH(FILL_ENTRIES),
       .WIDTH(ECC_WORD_W)
   ) u_word_ram (
-      .clk(clk),
-      .read(word_read),
+      .clk  (clk),
+      .read (word_read),
       .raddr(word_raddr),
       .rdata(word_rdata),
       .write(alloc_fire),
@@ -329,12 +331,12 @@ module abt_miss
   );
 
   assign word_fields = word_data[ENTRY_WORD_W-1:0];
-  assign word_read = x0_fill || close_word_read;
-  assign word_raddr = close_word_read ? close_word_entry : x_entry;
+  assign word_read   = x0_fill || close_word_read;
+  assign word_raddr  = close_word_read ? close_word_entry : x_entry;
 
   // Translation issue: pick, read the line VA, queue the request
   abt_miss_pick #(
-      .WIDTH(FILL_ENTRIES),
+      .WIDTH (FILL_ENTRIES),
       .ROTATE(1'b1)
   ) u_xlate_pick (
       .clk(clk),
@@ -359,7 +361,7 @@ module abt_miss
 
   always_ff @(posedge clk) begin
     x1_refetch_q <= x0_refetch;
-    x1_entry_q <= x_entry;
+    x1_entry_q   <= x_entry;
   end
 
   assign x1_meta = x1_valid_q && !x1_refetch_q && word_bad;
@@ -367,10 +369,10 @@ module abt_miss
 
   always_comb begin
     if (x1_refetch_q) begin
-      x1_request.id = REFETCH_REQUESTER;
+      x1_request.id  = REFETCH_REQUESTER;
       x1_request.vpn = refetch_va[LINE_VA_W-1:PAGE_LINE_W];
     end else begin
-      x1_request.id = REQUESTER_W'(x1_entry_q);
+      x1_request.id  = REQUESTER_W'(x1_entry_q);
       x1_request.vpn = word_fields.line_va[LINE_VA_W-1:PAGE_LINE_W];
     end
   end
@@ -408,8 +410,8 @@ module abt_miss
       .DEPTH(FILL_ENTRIES),
       .WIDTH(ECC_WORD_W)
   ) u_ppn_ram (
-      .clk(clk),
-      .read(a0_go),
+      .clk  (clk),
+      .read (a0_go),
       .raddr(a_entry),
       .rdata(ppn_rdata),
       .write(rsp_fill && !xlate.rsp_fault),
@@ -419,7 +421,7 @@ module abt_miss
 
   // AR issue of fills: pick, read the page, record the slot address, queue the AR
   abt_miss_pick #(
-      .WIDTH(FILL_ENTRIES),
+      .WIDTH (FILL_ENTRIES),
       .ROTATE(1'b1)
   ) u_ar_pick (
       .clk(clk),
@@ -517,20 +519,20 @@ module abt_miss
       ar_burst_q <= '0;
     end else if (ar_load) begin
       ar_valid_q <= refetch_ar_go || client_ar_go || fill_ar_go;
-      ar_size_q <= AR_SIZE_64B;
+      ar_size_q  <= AR_SIZE_64B;
       ar_burst_q <= AR_BURST_INCR;
       if (refetch_ar_go) begin
-        ar_id_q <= ARID_REFETCH;
+        ar_id_q   <= ARID_REFETCH;
         ar_addr_q <= {refetch_pa, LINE_OFS_W'(0)};
-        ar_len_q <= AR_LEN_LINE;
+        ar_len_q  <= AR_LEN_LINE;
       end else if (client_ar_go) begin
-        ar_id_q <= client.ar_id;
+        ar_id_q   <= client.ar_id;
         ar_addr_q <= client.ar_addr;
-        ar_len_q <= client.ar_len;
+        ar_len_q  <= client.ar_len;
       end else if (fill_ar_go) begin
-        ar_id_q <= AXI_ID_W'(aq_out.entry);
+        ar_id_q   <= AXI_ID_W'(aq_out.entry);
         ar_addr_q <= {aq_out.line_pa, LINE_OFS_W'(0)};
-        ar_len_q <= AR_LEN_LINE;
+        ar_len_q  <= AR_LEN_LINE;
       end
     end
   end
@@ -632,16 +634,16 @@ module abt_miss
         entry_state_q[e] <= ENTRY_FREE;
         entry_close_kind_q[e] <= CLOSE_XLATE;
       end
-      entry_beat_q <= '0;
+      entry_beat_q  <= '0;
       entry_error_q <= '0;
-      entry_drop_q <= '0;
+      entry_drop_q  <= '0;
     end else begin
       for (int e = 0; e < FILL_ENTRIES; e++) begin
         if (alloc_fire && (alloc_entry == ENTRY_W'(e))) begin
           entry_state_q[e] <= ENTRY_XLATE;
-          entry_beat_q[e] <= 1'b0;
+          entry_beat_q[e]  <= 1'b0;
           entry_error_q[e] <= 1'b0;
-          entry_drop_q[e] <= 1'b0;
+          entry_drop_q[e]  <= 1'b0;
         end
 
         if (x0_fill && (x_entry == ENTRY_W'(e))) begin
@@ -672,9 +674,9 @@ module abt_miss
         end
 
         if (r_fill && (r_entry == ENTRY_W'(e))) begin
-          entry_beat_q[e] <= 1'b1;
+          entry_beat_q[e]  <= 1'b1;
           entry_error_q[e] <= entry_error_q[e] || r_error;
-          entry_drop_q[e] <= r_drop;
+          entry_drop_q[e]  <= r_drop;
           if (r_last) begin
             if (r_drop) begin
               entry_state_q[e] <= ENTRY_CLOSE;
@@ -776,7 +778,7 @@ module abt_miss
   // Events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_event_q <= '0;
+      err_event_q  <= '0;
       perf_event_q <= '0;
     end else begin
       err_event_q <= '0;
@@ -788,7 +790,7 @@ module abt_miss
     end
   end
 
-  assign err_event = err_event_q;
+  assign err_event  = err_event_q;
   assign perf_event = perf_event_q;
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -6,31 +6,31 @@
 module abt_miss_close
   import abt_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 128,
+    parameter  int unsigned ENTRIES = 128,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
     localparam int unsigned INDEX_W = $clog2(ENTRIES + 1)
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic [ENTRIES:0]     request,
-    output logic                 word_read,
-    output logic [ENTRY_W-1:0]   word_entry,
-    output logic [INDEX_W-1:0]   entry,
-    input  logic                 kind_bus,
-    input  logic                 kind_xlate,
-    input  logic                 slot_good,
-    input  logic [SLOT_W-1:0]    slot_flops,
-    input  logic                 word_good,
-    input  logic [SLOT_W-1:0]    word_slot,
-    input  logic [LINE_VA_W-1:0] word_va,
-    output logic                 update_valid,
-    input  logic                 update_ready,
-    output logic [SLOT_W-1:0]    update_slot,
-    output logic                 update_xlate,
-    output logic                 update_data_error,
-    abt_stream_if.source         fault_out,
-    output logic                 done,
-    output logic                 meta_error
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                [    ENTRIES:0] request,
+    output logic                                word_read,
+    output logic                [  ENTRY_W-1:0] word_entry,
+    output logic                [  INDEX_W-1:0] entry,
+    input  logic                                kind_bus,
+    input  logic                                kind_xlate,
+    input  logic                                slot_good,
+    input  logic                [   SLOT_W-1:0] slot_flops,
+    input  logic                                word_good,
+    input  logic                [   SLOT_W-1:0] word_slot,
+    input  logic                [LINE_VA_W-1:0] word_va,
+    output logic                                update_valid,
+    input  logic                                update_ready,
+    output logic                [   SLOT_W-1:0] update_slot,
+    output logic                                update_xlate,
+    output logic                                update_data_error,
+           abt_stream_if.source                 fault_out,
+    output logic                                done,
+    output logic                                meta_error
 );
   typedef enum logic [1:0] {
     CLOSE_IDLE   = 2'd0,
@@ -38,17 +38,17 @@ module abt_miss_close
     CLOSE_SEND   = 2'd2
   } close_state_e;
 
-  close_state_e       state_q;
-  logic               found;
-  logic [INDEX_W-1:0] pick;
-  logic [INDEX_W-1:0] fill_pick;
-  logic               start;
-  logic               kind_meta;
-  logic               record_valid_q;
-  fault_rec_t         record_q;
+  close_state_e               state_q;
+  logic                       found;
+  logic         [INDEX_W-1:0] pick;
+  logic         [INDEX_W-1:0] fill_pick;
+  logic                       start;
+  logic                       kind_meta;
+  logic                       record_valid_q;
+  fault_rec_t                 record_q;
 
   abt_miss_pick #(
-      .WIDTH(ENTRIES + 1),
+      .WIDTH (ENTRIES + 1),
       .ROTATE(1'b0)
   ) u_pick (
       .clk(clk),
@@ -84,7 +84,7 @@ module abt_miss_close
       unique case (state_q)
         CLOSE_IDLE: begin
           if (start) begin
-            entry <= pick;
+            entry   <= pick;
             state_q <= CLOSE_DECODE;
           end
         end
@@ -123,5 +123,5 @@ module abt_miss_close
   end
 
   assign fault_out.valid = record_valid_q;
-  assign fault_out.data = record_q;
+  assign fault_out.data  = record_q;
 endmodule

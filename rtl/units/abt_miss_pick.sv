@@ -6,20 +6,20 @@ module abt_miss_pick #(
 ) (
     input  logic               clk,
     input  logic               rst_n,
-    input  logic [WIDTH-1:0]   request,
+    input  logic [  WIDTH-1:0] request,
     input  logic               take,
     output logic               found,
     output logic [INDEX_W-1:0] index
 );
-  logic [WIDTH-1:0]   above_mask;
-  logic [WIDTH-1:0]   above;
+  logic [  WIDTH-1:0] above_mask;
+  logic [  WIDTH-1:0] above;
   logic [INDEX_W-1:0] first_any;
   logic [INDEX_W-1:0] first_above;
   logic               found_above;
 
   // Bits at or above the pointer win over the wrap-around
   always_comb begin
-    first_any = '0;
+    first_any   = '0;
     first_above = '0;
     found_above = 1'b0;
     for (int bit_index = WIDTH - 1; bit_index >= 0; bit_index--) begin

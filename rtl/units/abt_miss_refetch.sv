@@ -9,25 +9,25 @@
 module abt_miss_refetch
   import abt_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Request from the data store
     input  logic                 request_valid,
     output logic                 request_ready,
-    input  logic [SLOT_W-1:0]    request_slot,
+    input  logic [   SLOT_W-1:0] request_slot,
     input  logic [LINE_VA_W-1:0] request_va,
     input  logic                 request_va_bad,
 
     // Slot owner and recorded address
-    output logic [SLOT_W-1:0]    slot,
+    output logic [   SLOT_W-1:0] slot,
     input  logic                 slot_owned,
     input  logic                 pa_good,
     input  logic [LINE_PA_W-1:0] pa_lookup,
 
     // PENDING update, taken when no higher update is due
-    output logic                 update_want,
-    input  logic                 update_taken,
+    output logic update_want,
+    input  logic update_taken,
 
     // Translation
     output logic                 xlate_want,
@@ -35,7 +35,7 @@ module abt_miss_refetch
     output logic [LINE_VA_W-1:0] line_va,
     input  logic                 rsp_valid,
     input  logic                 rsp_fault,
-    input  logic [PPN_W-1:0]     rsp_ppn,
+    input  logic [    PPN_W-1:0] rsp_ppn,
 
     // AR
     output logic                 ar_want,
@@ -43,22 +43,22 @@ module abt_miss_refetch
     output logic [LINE_PA_W-1:0] ar_line_pa,
 
     // R beats of the refetch burst
-    output logic                 beat_wait,
-    input  logic                 beat_valid,
-    input  logic                 beat_error,
-    output logic                 beat_second,
-    output logic                 beat_drop,
-    output logic                 beat_error_held,
+    output logic beat_wait,
+    input  logic beat_valid,
+    input  logic beat_error,
+    output logic beat_second,
+    output logic beat_drop,
+    output logic beat_error_held,
 
     // Close
-    output logic                 close_request,
-    output logic                 close_bus,
-    output logic                 close_xlate,
-    output logic                 close_slot_good,
-    output logic                 close_va_good,
-    input  logic                 close_done,
+    output logic close_request,
+    output logic close_bus,
+    output logic close_xlate,
+    output logic close_slot_good,
+    output logic close_va_good,
+    input  logic close_done,
 
-    output logic                 lost
+    output logic lost
 );
   localparam int unsigned PAGE_LINE_W = 12 - LINE_OFS_W;
   localparam int unsigned ECC_DATA_W = 64;
@@ -92,33 +92,33 @@ module abt_miss_refetch
   localparam int unsigned STORED_PA_W = ECC_CHECK_W + LINE_PA_W;
   localparam int unsigned STORED_SLOT_W = ECC_CHECK_W + SLOT_W;
 
-  refetch_state_e             state_q;
-  kind_e                      kind_q;
-  logic                       drop_q;
-  logic                       beat_q;
-  logic                       error_q;
-  logic [STORED_REQUEST_W-1:0]   word_q;
-  logic [STORED_PA_W-1:0]     pa_q;
-  logic [STORED_SLOT_W-1:0]   slot_copy_q;
+  refetch_state_e                        state_q;
+  kind_e                                 kind_q;
+  logic                                  drop_q;
+  logic                                  beat_q;
+  logic                                  error_q;
+  logic           [STORED_REQUEST_W-1:0] word_q;
+  logic           [     STORED_PA_W-1:0] pa_q;
+  logic           [   STORED_SLOT_W-1:0] slot_copy_q;
 
-  logic [ECC_WORD_W-1:0]      word_code;
-  logic [ECC_DATA_W-1:0]      word_data;
-  logic                       word_corrected;
-  logic                       word_bad;
-  request_word_t              fields;
-  logic [ECC_WORD_W-1:0]      slot_code;
-  logic [ECC_DATA_W-1:0]      slot_data;
-  logic                       slot_corrected;
-  logic                       slot_bad;
-  logic                       slot_known;
-  logic                       pa_load;
-  logic [LINE_PA_W-1:0]       pa_next;
-  logic [ECC_WORD_W-1:0]      pa_code;
-  logic [ECC_DATA_W-1:0]      pa_data;
-  logic                       pa_corrected;
-  logic                       pa_bad;
-  logic                       stop;
-  logic                       beat_last;
+  logic           [      ECC_WORD_W-1:0] word_code;
+  logic           [      ECC_DATA_W-1:0] word_data;
+  logic                                  word_corrected;
+  logic                                  word_bad;
+  request_word_t                         fields;
+  logic           [      ECC_WORD_W-1:0] slot_code;
+  logic           [      ECC_DATA_W-1:0] slot_data;
+  logic                                  slot_corrected;
+  logic                                  slot_bad;
+  logic                                  slot_known;
+  logic                                  pa_load;
+  logic           [       LINE_PA_W-1:0] pa_next;
+  logic           [      ECC_WORD_W-1:0] pa_code;
+  logic           [      ECC_DATA_W-1:0] pa_data;
+  logic                                  pa_corrected;
+  logic                                  pa_bad;
+  logic                                  stop;
+  logic                                  beat_last;
 
   assign request_ready = (state_q == REFETCH_FREE);
 
@@ -129,7 +129,9 @@ module abt_miss_refetch
   );
 
   abt_secded_dec u_word_dec (
-      .code({word_q[STORED_REQUEST_W-1:REQUEST_W], (ECC_DATA_W - REQUEST_W)'(0), word_q[REQUEST_W-1:0]}),
+      .code({
+        word_q[STORED_REQUEST_W-1:REQUEST_W], (ECC_DATA_W - REQUEST_W)'(0), word_q[REQUEST_W-1:0]
+      }),
       .data(word_data),
       .single_error(word_corrected),
       .double_error(word_bad)
@@ -141,7 +143,9 @@ module abt_miss_refetch
   );
 
   abt_secded_dec u_slot_dec (
-      .code({slot_copy_q[STORED_SLOT_W-1:SLOT_W], (ECC_DATA_W - SLOT_W)'(0), slot_copy_q[SLOT_W-1:0]}),
+      .code({
+        slot_copy_q[STORED_SLOT_W-1:SLOT_W], (ECC_DATA_W - SLOT_W)'(0), slot_copy_q[SLOT_W-1:0]
+      }),
       .data(slot_data),
       .single_error(slot_corrected),
       .double_error(slot_bad)
@@ -203,10 +207,10 @@ module abt_miss_refetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= REFETCH_FREE;
-      kind_q <= KIND_XLATE;
-      beat_q <= 1'b0;
+      kind_q  <= KIND_XLATE;
+      beat_q  <= 1'b0;
       error_q <= 1'b0;
-      drop_q <= 1'b0;
+      drop_q  <= 1'b0;
     end else begin
       // A close under way keeps its kind, so a bus error still gets its record
       if (lost) begin
@@ -235,7 +239,7 @@ module abt_miss_refetch
             state_q <= REFETCH_AR;
           end else if (fields.va_bad) begin
             state_q <= REFETCH_CLOSE;
-            kind_q <= KIND_META;
+            kind_q  <= KIND_META;
           end else begin
             state_q <= REFETCH_XLATE;
           end
@@ -253,7 +257,7 @@ module abt_miss_refetch
               state_q <= REFETCH_CLOSE;
             end else if (rsp_fault) begin
               state_q <= REFETCH_CLOSE;
-              kind_q <= KIND_XLATE;
+              kind_q  <= KIND_XLATE;
             end else begin
               state_q <= REFETCH_AR;
             end
@@ -264,24 +268,24 @@ module abt_miss_refetch
             state_q <= REFETCH_CLOSE;
           end else if (pa_bad && fields.va_bad) begin
             state_q <= REFETCH_CLOSE;
-            kind_q <= KIND_META;
+            kind_q  <= KIND_META;
           end else if (pa_bad) begin
             state_q <= REFETCH_XLATE;
           end else if (ar_go) begin
-            beat_q <= 1'b0;
+            beat_q  <= 1'b0;
             error_q <= 1'b0;
             state_q <= REFETCH_DATA;
           end
         end
         REFETCH_DATA: begin
           if (beat_valid) begin
-            beat_q <= 1'b1;
+            beat_q  <= 1'b1;
             error_q <= error_q || beat_error;
             if (beat_last) begin
               if (beat_drop) begin
                 state_q <= REFETCH_CLOSE;
               end else begin
-                kind_q <= KIND_BUS;
+                kind_q  <= KIND_BUS;
                 state_q <= (beat_error || error_q) ? REFETCH_CLOSE : REFETCH_FREE;
               end
             end

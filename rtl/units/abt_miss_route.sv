@@ -5,68 +5,68 @@
 module abt_miss_route
   import abt_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 128,
+    parameter  int unsigned ENTRIES = 128,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // AXI R channel
-    input  logic                   m_axi_rvalid,
-    output logic                   m_axi_rready,
-    input  logic [AXI_ID_W-1:0]    m_axi_rid,
-    input  logic [AXI_DATA_W-1:0]  m_axi_rdata,
-    input  logic [1:0]             m_axi_rresp,
-    input  logic                   m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
 
     // Fill entry named by the beat's ID
-    output logic [ENTRY_W-1:0]     entry,
-    input  logic                   entry_wait,
-    input  logic [ECC_WORD_W-1:0]  entry_ref_code,
-    input  logic                   entry_second,
-    input  logic                   entry_error_held,
-    input  logic                   entry_drop_held,
+    output logic [   ENTRY_W-1:0] entry,
+    input  logic                  entry_wait,
+    input  logic [ECC_WORD_W-1:0] entry_ref_code,
+    input  logic                  entry_second,
+    input  logic                  entry_error_held,
+    input  logic                  entry_drop_held,
 
     // Refetch entry
-    input  logic                   refetch_wait,
-    input  logic                   refetch_second,
-    input  logic                   refetch_drop,
-    input  logic                   refetch_error_held,
-    input  logic [SLOT_W-1:0]      refetch_slot,
+    input logic              refetch_wait,
+    input logic              refetch_second,
+    input logic              refetch_drop,
+    input logic              refetch_error_held,
+    input logic [SLOT_W-1:0] refetch_slot,
 
     // Routed beat
-    output logic                   beat_valid,
-    output logic                   fill_beat,
-    output logic                   refetch_beat,
-    output logic                   beat_error,
-    output logic                   beat_last,
-    output logic                   beat_drop,
-    output logic                   beat_new_drop,
-    output logic                   burst_error,
-    output logic                   burst_done,
-    output logic [SLOT_W-1:0]      beat_slot,
+    output logic              beat_valid,
+    output logic              fill_beat,
+    output logic              refetch_beat,
+    output logic              beat_error,
+    output logic              beat_last,
+    output logic              beat_drop,
+    output logic              beat_new_drop,
+    output logic              burst_error,
+    output logic              burst_done,
+    output logic [SLOT_W-1:0] beat_slot,
 
     // Data store write
-    output logic                   fill_valid,
-    output logic [SLOT_W-1:0]      fill_slot,
-    output logic                   fill_half,
-    output logic [AXI_DATA_W-1:0]  fill_data,
+    output logic                  fill_valid,
+    output logic [    SLOT_W-1:0] fill_slot,
+    output logic                  fill_half,
+    output logic [AXI_DATA_W-1:0] fill_data,
 
     // Descriptor client
-    output logic                   client_valid,
-    output logic [AXI_ID_W-1:0]    client_id,
-    output logic [AXI_DATA_W-1:0]  client_data,
-    output logic [1:0]             client_resp,
-    output logic                   client_last
+    output logic                  client_valid,
+    output logic [  AXI_ID_W-1:0] client_id,
+    output logic [AXI_DATA_W-1:0] client_data,
+    output logic [           1:0] client_resp,
+    output logic                  client_last
 );
   localparam int unsigned ECC_DATA_W = 64;
   localparam logic [1:0] CLIENT_ID_TOP = 2'b11;
 
   logic                  rready_q;
   logic                  valid_q;
-  logic [AXI_ID_W-1:0]   id_q;
+  logic [  AXI_ID_W-1:0] id_q;
   logic [AXI_DATA_W-1:0] data_q;
-  logic [1:0]            resp_q;
+  logic [           1:0] resp_q;
   logic                  last_q;
   logic [ECC_DATA_W-1:0] ref_data;
   logic                  ref_corrected;
@@ -74,7 +74,7 @@ module abt_miss_route
   logic                  second;
   logic                  write;
   logic                  fill_valid_q;
-  logic [SLOT_W-1:0]     fill_slot_q;
+  logic [    SLOT_W-1:0] fill_slot_q;
   logic                  fill_half_q;
   logic [AXI_DATA_W-1:0] fill_data_q;
 
@@ -82,16 +82,16 @@ module abt_miss_route
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rready_q <= 1'b0;
-      valid_q <= 1'b0;
+      valid_q  <= 1'b0;
     end else begin
       rready_q <= 1'b1;
-      valid_q <= m_axi_rvalid && rready_q;
+      valid_q  <= m_axi_rvalid && rready_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (m_axi_rvalid && rready_q) begin
-      id_q <= m_axi_rid;
+      id_q   <= m_axi_rid;
       data_q <= m_axi_rdata;
       resp_q <= m_axi_rresp;
       last_q <= m_axi_rlast;
@@ -146,7 +146,7 @@ module abt_miss_route
   assign fill_data = fill_data_q;
 
   // Descriptor client
-  assign client_valid = valid_q && (id_q[AXI_ID_W-1 -: 2] == CLIENT_ID_TOP);
+  assign client_valid = valid_q && (id_q[AXI_ID_W-1-:2] == CLIENT_ID_TOP);
   assign client_id = id_q;
   assign client_data = data_q;
   assign client_resp = resp_q;

@@ -6,13 +6,13 @@ module abt_miss_slots
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 alloc,
-    input  logic [SLOT_W-1:0]    alloc_slot,
+    input  logic [   SLOT_W-1:0] alloc_slot,
     input  logic                 release_owner,
-    input  logic [SLOT_W-1:0]    release_slot,
+    input  logic [   SLOT_W-1:0] release_slot,
     input  logic                 record,
-    input  logic [SLOT_W-1:0]    record_slot,
+    input  logic [   SLOT_W-1:0] record_slot,
     input  logic [LINE_PA_W-1:0] record_pa,
-    input  logic [SLOT_W-1:0]    query_slot,
+    input  logic [   SLOT_W-1:0] query_slot,
     output logic                 query_owned,
     input  logic                 lookup,
     output logic                 lookup_good,
@@ -21,7 +21,7 @@ module abt_miss_slots
   logic [CACHE_LINES-1:0] owner_q;
   logic [CACHE_LINES-1:0] pa_valid_q;
   logic                   lookup_valid_q;
-  logic [LINE_PA_W:0]     pa_rdata;
+  logic [    LINE_PA_W:0] pa_rdata;
 
   // Allocation takes the slot and forgets its address; the two never meet a release or
   // record of the same slot, because the tag stage allocates only slots no fill owns
@@ -50,8 +50,8 @@ module abt_miss_slots
       .DEPTH(CACHE_LINES),
       .WIDTH(LINE_PA_W + 1)
   ) u_pa_ram (
-      .clk(clk),
-      .read(lookup),
+      .clk  (clk),
+      .read (lookup),
       .raddr(query_slot),
       .rdata(pa_rdata),
       .write(record),
@@ -66,5 +66,5 @@ module abt_miss_slots
   end
 
   assign lookup_good = lookup_valid_q && !(^pa_rdata);
-  assign lookup_pa = pa_rdata[LINE_PA_W-1:0];
+  assign lookup_pa   = pa_rdata[LINE_PA_W-1:0];
 endmodule

@@ -5,23 +5,23 @@
 module abt_regs
   import abt_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     psel,
-    input  logic                     penable,
-    input  logic                     pwrite,
-    input  logic [11:0]              paddr,
-    input  logic [31:0]              pwdata,
-    output logic [31:0]              prdata,
-    output logic                     pready,
-    output logic                     pslverr,
-    output logic                     irq,
-    abt_ctrl_if.regs                 ctrl,
-    abt_faultq_if.regs               faultq,
-    input  logic                     quiet,
-    input  logic                     tlb_inval_done,
-    input  logic [ERR_COUNTERS-1:0]  err_event,
-    input  logic [PERF_COUNTERS-1:0] perf_event
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  psel,
+    input  logic                                  penable,
+    input  logic                                  pwrite,
+    input  logic              [             11:0] paddr,
+    input  logic              [             31:0] pwdata,
+    output logic              [             31:0] prdata,
+    output logic                                  pready,
+    output logic                                  pslverr,
+    output logic                                  irq,
+           abt_ctrl_if.regs                       ctrl,
+           abt_faultq_if.regs                     faultq,
+    input  logic                                  quiet,
+    input  logic                                  tlb_inval_done,
+    input  logic              [ ERR_COUNTERS-1:0] err_event,
+    input  logic              [PERF_COUNTERS-1:0] perf_event
 );
 
   localparam int unsigned INVAL_TEXEL = 0;
@@ -40,7 +40,7 @@ module abt_regs
   // Access decode
   /* verilator lint_off UNUSEDSIGNAL */
   // Byte lanes are ignored, every register is a whole word
-  logic [1:0]  byte_offset;
+  logic [ 1:0] byte_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [11:0] address;
   logic        access;
@@ -77,7 +77,7 @@ module abt_regs
   logic write_pop;
   logic write_park_cmd;
   logic write_counter_irq_enable;
-  logic [ERR_COUNTERS-1:0]  write_counter;
+  logic [ERR_COUNTERS-1:0] write_counter;
   logic [PERF_COUNTERS-1:0] write_perf;
 
   assign write_ctrl = write && (address == REG_CTRL);
@@ -104,11 +104,11 @@ module abt_regs
 
   // Configuration
   logic                    enable;
-  logic [PA_W-1:0]         desc_base;
-  logic [DESC_INDEX_W:0]   desc_count;
-  logic [PA_W-1:0]         samp_base;
-  logic [SAMP_INDEX_W:0]   samp_count;
-  logic [1:0]              irq_enable;
+  logic [        PA_W-1:0] desc_base;
+  logic [  DESC_INDEX_W:0] desc_count;
+  logic [        PA_W-1:0] samp_base;
+  logic [  SAMP_INDEX_W:0] samp_count;
+  logic [             1:0] irq_enable;
   logic [ERR_COUNTERS-1:0] counter_irq_enable;
 
   always_ff @(posedge clk) begin
@@ -215,7 +215,7 @@ module abt_regs
 
   // Error counters saturate, performance counters wrap; a write clears the
   // counter and an event in the same cycle is counted from zero
-  logic [ERR_COUNTERS-1:0][31:0]  counter;
+  logic [ ERR_COUNTERS-1:0][31:0] counter;
   logic [PERF_COUNTERS-1:0][31:0] perf;
   logic                           counter_changed;
   logic                           counter_hit;
@@ -330,7 +330,7 @@ module abt_regs
         REG_IRQ_CLEAR: read_data = '0;
         REG_FAULTQ_STATUS: begin
           read_data[6:0] = faultq.count;
-          read_data[8] = faultq.overflow;
+          read_data[8]   = faultq.overflow;
         end
         REG_FAULTQ_POP: read_data = '0;
         REG_FAULTQ_HEAD0: read_data = head0;
@@ -349,7 +349,7 @@ module abt_regs
     end
   end
 
-  assign prdata = read ? read_data : '0;
+  assign prdata  = read ? read_data : '0;
   assign pslverr = access && !mapped;
 
 endmodule

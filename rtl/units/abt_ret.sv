@@ -6,17 +6,17 @@
 module abt_ret
   import abt_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    abt_stream_if.sink           result_in,
-    abt_warp_if.ret              warp,
-    output logic                 res_valid,
-    output logic [WARP_ID_W-1:0] res_warp_id,
-    output logic [BEAT_W-1:0]    res_beat,
-    output logic [LANES-1:0]     res_lane_mask,
-    output logic [2:0]           res_status,
-    output logic [RESULT_W-1:0]  res_data,
-    input  logic                 res_credit
+    input  logic                              clk,
+    input  logic                              rst_n,
+           abt_stream_if.sink                 result_in,
+           abt_warp_if.ret                    warp,
+    output logic                              res_valid,
+    output logic              [WARP_ID_W-1:0] res_warp_id,
+    output logic              [   BEAT_W-1:0] res_beat,
+    output logic              [    LANES-1:0] res_lane_mask,
+    output logic              [          2:0] res_status,
+    output logic              [ RESULT_W-1:0] res_data,
+    input  logic                              res_credit
 );
 
   localparam int unsigned CREDIT_W = 8;
@@ -41,14 +41,14 @@ module abt_ret
   );
 
   // Decision for the head result
-  logic [CREDIT_W-1:0] credit;
-  logic                reported;
-  logic                head_parked;
-  logic                fault_raise;
-  logic                drop;
-  logic                send;
-  status_e             send_status;
-  logic [RESULT_W-1:0] send_data;
+  logic    [CREDIT_W-1:0] credit;
+  logic                   reported;
+  logic                   head_parked;
+  logic                   fault_raise;
+  logic                   drop;
+  logic                   send;
+  status_e                send_status;
+  logic    [RESULT_W-1:0] send_data;
 
   assign head_parked = warp.parked[head.id.tag.slot];
   assign fault_raise = head_valid && head.xlate_fault && !head_parked && !reported;
@@ -68,11 +68,11 @@ module abt_ret
 
   always_comb begin
     send_status = head.xlate_fault ? STATUS_XLATE_FAULT : head.status;
-    send_data = '0;
+    send_data   = '0;
     if (send_status == STATUS_OK) begin
       for (int lane_index = 0; lane_index < LANES; lane_index++) begin
         if (head.id.lane_mask[lane_index]) begin
-          send_data[lane_index*LANE_W +: LANE_W] = head.data[lane_index*LANE_W +: LANE_W];
+          send_data[lane_index*LANE_W+:LANE_W] = head.data[lane_index*LANE_W+:LANE_W];
         end
       end
     end

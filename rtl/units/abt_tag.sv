@@ -8,14 +8,14 @@
 module abt_tag
   import abt_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    abt_stream_if.sink               sub_in,
-    abt_stream_if.source             entry_out,
-    abt_line_if.tag                  line,
-    abt_ctrl_if.unit                 ctrl,
-    output logic [ERR_COUNTERS-1:0]  err_event,
-    output logic [PERF_COUNTERS-1:0] perf_event
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           abt_stream_if.sink                       sub_in,
+           abt_stream_if.source                     entry_out,
+           abt_line_if.tag                          line,
+           abt_ctrl_if.unit                         ctrl,
+    output logic                [ ERR_COUNTERS-1:0] err_event,
+    output logic                [PERF_COUNTERS-1:0] perf_event
 );
   localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
 
@@ -29,55 +29,55 @@ module abt_tag
   endfunction
 
   // Compare stage
-  logic                                 compare_valid_q;
-  subpass_t                             compare_sub_q;
-  logic [TAG_BANKS-1:0][TAG_SET_W-1:0]  compare_set_q;
-  logic                                 compare_move;
-  logic                                 compare_ready;
+  logic                                      compare_valid_q;
+  subpass_t                                  compare_sub_q;
+  logic      [ TAG_BANKS-1:0][TAG_SET_W-1:0] compare_set_q;
+  logic                                      compare_move;
+  logic                                      compare_ready;
 
   // Lookup stage
-  logic                                 lookup_valid_q;
-  subpass_t                             lookup_sub_q;
-  logic [TAG_BANKS-1:0][TAG_SET_W-1:0]  lookup_set_q;
-  logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   lookup_match_q;
-  logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   lookup_tag_bad_q;
-  logic [TAG_BANKS-1:0]                 resolved_q;
-  logic [TAG_BANKS-1:0][TAG_WAY_W-1:0]  way_q;
-  logic                                 lookup_done;
-  logic                                 lookup_advance;
+  logic                                      lookup_valid_q;
+  subpass_t                                  lookup_sub_q;
+  logic      [ TAG_BANKS-1:0][TAG_SET_W-1:0] lookup_set_q;
+  logic      [ TAG_BANKS-1:0][ TAG_WAYS-1:0] lookup_match_q;
+  logic      [ TAG_BANKS-1:0][ TAG_WAYS-1:0] lookup_tag_bad_q;
+  logic      [ TAG_BANKS-1:0]                resolved_q;
+  logic      [ TAG_BANKS-1:0][TAG_WAY_W-1:0] way_q;
+  logic                                      lookup_done;
+  logic                                      lookup_advance;
 
   // Allocation request
-  logic                                 alloc_valid_q;
-  logic [SLOT_W-1:0]                    alloc_slot_q;
-  logic [LINE_VA_W-1:0]                 alloc_va_q;
-  logic                                 alloc_accept;
-  logic                                 alloc_room;
-  logic                                 alloc_launch;
-  logic [TAG_BANK_W-1:0]                alloc_launch_bank;
+  logic                                      alloc_valid_q;
+  logic      [    SLOT_W-1:0]                alloc_slot_q;
+  logic      [ LINE_VA_W-1:0]                alloc_va_q;
+  logic                                      alloc_accept;
+  logic                                      alloc_room;
+  logic                                      alloc_launch;
+  logic      [TAG_BANK_W-1:0]                alloc_launch_bank;
 
   // Output entry
-  logic                                 out_valid_q;
-  fp_entry_t                            out_entry_q;
+  logic                                      out_valid_q;
+  fp_entry_t                                 out_entry_q;
 
   // Bank connections
-  logic [TAG_BANKS-1:0]                 bank_need;
-  logic [TAG_BANKS-1:0]                 bank_lookup;
-  logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   bank_compare_match;
-  logic [TAG_BANKS-1:0][TAG_WAYS-1:0]   bank_compare_tag_bad;
-  logic [TAG_BANKS-1:0]                 bank_hit;
-  logic [TAG_BANKS-1:0][TAG_WAY_W-1:0]  bank_hit_way;
-  logic [TAG_BANKS-1:0]                 bank_parity_error;
-  logic [TAG_BANKS-1:0]                 bank_victim_found;
-  logic [TAG_BANKS-1:0][TAG_WAY_W-1:0]  bank_victim_way;
-  logic [TAG_BANKS-1:0]                 bank_take;
-  logic [TAG_BANKS-1:0]                 bank_alloc_write;
-  logic [TAG_BANKS-1:0]                 bank_update;
-  logic [TAG_BANKS-1:0]                 bank_meta_error;
-  logic [TAG_BANKS-1:0]                 bank_miss;
+  logic      [ TAG_BANKS-1:0]                bank_need;
+  logic      [ TAG_BANKS-1:0]                bank_lookup;
+  logic      [ TAG_BANKS-1:0][ TAG_WAYS-1:0] bank_compare_match;
+  logic      [ TAG_BANKS-1:0][ TAG_WAYS-1:0] bank_compare_tag_bad;
+  logic      [ TAG_BANKS-1:0]                bank_hit;
+  logic      [ TAG_BANKS-1:0][TAG_WAY_W-1:0] bank_hit_way;
+  logic      [ TAG_BANKS-1:0]                bank_parity_error;
+  logic      [ TAG_BANKS-1:0]                bank_victim_found;
+  logic      [ TAG_BANKS-1:0][TAG_WAY_W-1:0] bank_victim_way;
+  logic      [ TAG_BANKS-1:0]                bank_take;
+  logic      [ TAG_BANKS-1:0]                bank_alloc_write;
+  logic      [ TAG_BANKS-1:0]                bank_update;
+  logic      [ TAG_BANKS-1:0]                bank_meta_error;
+  logic      [ TAG_BANKS-1:0]                bank_miss;
 
   // Input skid keeps the ready path to the addressing stage short
-  logic     skid_valid;
-  subpass_t skid_data;
+  logic                                      skid_valid;
+  subpass_t                                  skid_data;
 
   abt_skid #(
       .payload_t(subpass_t)
@@ -92,7 +92,7 @@ module abt_tag
       .out_data(skid_data)
   );
 
-  assign compare_move = compare_valid_q && (!lookup_valid_q || lookup_advance);
+  assign compare_move  = compare_valid_q && (!lookup_valid_q || lookup_advance);
   assign compare_ready = !compare_valid_q || compare_move;
 
   always_ff @(posedge clk) begin
@@ -127,7 +127,7 @@ module abt_tag
   // A victim is claimed only when the miss table will surely take it next cycle:
   // one free entry when nothing is being handed over, two when something is
   assign alloc_accept = alloc_valid_q && line.alloc_ready;
-  assign alloc_room = alloc_valid_q ? (alloc_accept && line.alloc_spare) : line.alloc_ready;
+  assign alloc_room   = alloc_valid_q ? (alloc_accept && line.alloc_spare) : line.alloc_ready;
 
   // Lowest missing bank first, one per clock
   always_comb begin
@@ -153,8 +153,9 @@ module abt_tag
 
   always_ff @(posedge clk) begin
     if (alloc_launch) begin
-      alloc_slot_q <= {alloc_launch_bank, lookup_set_q[alloc_launch_bank],
-                       bank_victim_way[alloc_launch_bank]};
+      alloc_slot_q <= {
+        alloc_launch_bank, lookup_set_q[alloc_launch_bank], bank_victim_way[alloc_launch_bank]
+      };
       alloc_va_q <= lookup_sub_q.line_va[alloc_launch_bank];
     end
   end
@@ -219,7 +220,7 @@ module abt_tag
                                         ? {TAG_BANK_W'(bank), lookup_set_q[bank], way}
                                         : '0;
     end
-    entry_next.payload.info = lookup_sub_q.info;
+    entry_next.payload.info  = lookup_sub_q.info;
     entry_next.payload.texel = lookup_sub_q.texel;
   end
 
@@ -240,7 +241,7 @@ module abt_tag
   end
 
   assign entry_out.valid = out_valid_q;
-  assign entry_out.data = out_entry_q;
+  assign entry_out.data  = out_entry_q;
 
   // Banks
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank

@@ -8,58 +8,58 @@
 module abt_tag_bank
   import abt_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    inval,
+    input logic clk,
+    input logic rst_n,
+    input logic inval,
 
     // Tag compare for the next lookup
-    input  logic [TAG_SET_W-1:0]    compare_set,
-    input  logic [LINE_VA_W-1:0]    compare_va,
-    output logic [TAG_WAYS-1:0]     compare_match,
-    output logic [TAG_WAYS-1:0]     compare_tag_bad,
+    input  logic [TAG_SET_W-1:0] compare_set,
+    input  logic [LINE_VA_W-1:0] compare_va,
+    output logic [ TAG_WAYS-1:0] compare_match,
+    output logic [ TAG_WAYS-1:0] compare_tag_bad,
 
     // Lookup of one line
-    input  logic                    lookup_valid,
-    input  logic [TAG_SET_W-1:0]    lookup_set,
-    input  logic [TAG_WAYS-1:0]     lookup_match,
-    input  logic [TAG_WAYS-1:0]     lookup_tag_bad,
-    output logic                    lookup_hit,
-    output logic [TAG_WAY_W-1:0]    lookup_hit_way,
-    output logic                    lookup_parity_error,
-    output logic                    victim_found,
-    output logic [TAG_WAY_W-1:0]    victim_way,
+    input  logic                 lookup_valid,
+    input  logic [TAG_SET_W-1:0] lookup_set,
+    input  logic [ TAG_WAYS-1:0] lookup_match,
+    input  logic [ TAG_WAYS-1:0] lookup_tag_bad,
+    output logic                 lookup_hit,
+    output logic [TAG_WAY_W-1:0] lookup_hit_way,
+    output logic                 lookup_parity_error,
+    output logic                 victim_found,
+    output logic [TAG_WAY_W-1:0] victim_way,
 
     // Reference taken by a hit
-    input  logic                    take_valid,
-    input  logic [TAG_WAY_W-1:0]    take_way,
+    input logic                 take_valid,
+    input logic [TAG_WAY_W-1:0] take_way,
 
     // Victim claimed by the lookup
-    input  logic                    alloc_write,
-    input  logic [TAG_SET_W-1:0]    alloc_set,
-    input  logic [TAG_WAY_W-1:0]    alloc_way,
-    input  logic [LINE_VA_W-1:0]    alloc_va,
+    input logic                 alloc_write,
+    input logic [TAG_SET_W-1:0] alloc_set,
+    input logic [TAG_WAY_W-1:0] alloc_way,
+    input logic [LINE_VA_W-1:0] alloc_va,
 
     // State update from the miss table
-    input  logic                    update_valid,
-    input  logic [SLOT_W-TAG_BANK_W-1:0] update_index,
-    input  line_state_e             update_state,
-    input  logic                    update_xlate,
-    input  logic                    update_data_error,
+    input logic                                update_valid,
+    input logic        [SLOT_W-TAG_BANK_W-1:0] update_index,
+    input line_state_e                         update_state,
+    input logic                                update_xlate,
+    input logic                                update_data_error,
 
     // Reference release from the data store
-    input  logic                    release_valid,
-    input  logic [SLOT_W-TAG_BANK_W-1:0] release_index,
+    input logic                         release_valid,
+    input logic [SLOT_W-TAG_BANK_W-1:0] release_index,
 
     // Head state read
-    input  logic [SLOT_W-TAG_BANK_W-1:0] head_index,
-    output line_state_e             head_state,
-    output logic                    head_bad,
-    output logic                    head_xlate,
-    output logic [LINE_VA_W-1:0]    head_line_va,
-    output logic                    head_data_error,
-    output logic                    head_tag_bad,
+    input  logic        [SLOT_W-TAG_BANK_W-1:0] head_index,
+    output line_state_e                         head_state,
+    output logic                                head_bad,
+    output logic                                head_xlate,
+    output logic        [        LINE_VA_W-1:0] head_line_va,
+    output logic                                head_data_error,
+    output logic                                head_tag_bad,
 
-    output logic                    meta_error
+    output logic meta_error
 );
   localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
   localparam int unsigned LINES = TAG_SETS * TAG_WAYS;
@@ -67,19 +67,19 @@ module abt_tag_bank
   localparam int unsigned COUNT_CODE_W = REFCOUNT_W + CHECK_W;
 
   // Line store
-  logic [LINE_VA_W-1:0]    tag_q[LINES];
-  logic [LINES-1:0]        tag_parity_q;
-  logic [LINES-1:0]        valid_q;
-  line_state_e             state_q[LINES];
-  logic [LINES-1:0]        xlate_q;
-  logic [LINES-1:0]        data_error_q;
-  logic [LINES-1:0]        state_parity_q;
-  logic [LINES-1:0]        kill_q;
-  logic [LINES-1:0]        pinned_q;
-  logic [COUNT_CODE_W-1:0] count_code_q[LINES];
-  logic [TAG_WAY_W-1:0]    next_way_q[TAG_SETS];
+  logic        [   LINE_VA_W-1:0] tag_q          [   LINES];
+  logic        [       LINES-1:0] tag_parity_q;
+  logic        [       LINES-1:0] valid_q;
+  line_state_e                    state_q        [   LINES];
+  logic        [       LINES-1:0] xlate_q;
+  logic        [       LINES-1:0] data_error_q;
+  logic        [       LINES-1:0] state_parity_q;
+  logic        [       LINES-1:0] kill_q;
+  logic        [       LINES-1:0] pinned_q;
+  logic        [COUNT_CODE_W-1:0] count_code_q   [   LINES];
+  logic        [   TAG_WAY_W-1:0] next_way_q     [TAG_SETS];
 
-  logic [LINES-1:0] state_bad;
+  logic        [       LINES-1:0] state_bad;
 
   function automatic logic state_parity(input logic valid, input line_state_e state,
                                         input logic xlate, input logic data_error);
@@ -112,7 +112,7 @@ module abt_tag_bank
                                tag_parity_q[line_index(compare_set, TAG_WAY_W'(way))]};
     end
     if (alloc_write && alloc_set == compare_set) begin
-      compare_match[alloc_way] = alloc_va == compare_va;
+      compare_match[alloc_way]   = alloc_va == compare_va;
       compare_tag_bad[alloc_way] = 1'b0;
     end
   end
@@ -121,8 +121,8 @@ module abt_tag_bank
   /* verilator lint_off UNUSEDSIGNAL */
   // only the count bits of the padded words are used
   logic [TAG_WAYS-1:0][WORD_W-1:0] set_count_word;
-  logic [WORD_W-1:0]               take_count_word;
-  logic [WORD_W-1:0]               release_count_word;
+  logic [  WORD_W-1:0]             take_count_word;
+  logic [  WORD_W-1:0]             release_count_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TAG_WAYS-1:0]             set_count_lost;
 
@@ -139,20 +139,21 @@ module abt_tag_bank
   end
 
   // Lookup over the set
-  logic [TAG_WAYS-1:0] set_valid;
-  logic [TAG_WAYS-1:0] set_hit;
-  logic [TAG_WAYS-1:0] set_bad;
-  logic [TAG_WAYS-1:0] set_kill;
-  logic [TAG_WAYS-1:0] set_idle;
-  logic [TAG_WAYS-1:0] set_free;
-  logic [TAG_WAYS-1:0] set_free_invalid;
+  logic [  TAG_WAYS-1:0] set_valid;
+  logic [  TAG_WAYS-1:0] set_hit;
+  logic [  TAG_WAYS-1:0] set_bad;
+  logic [  TAG_WAYS-1:0] set_kill;
+  logic [  TAG_WAYS-1:0] set_idle;
+  logic [  TAG_WAYS-1:0] set_free;
+  logic [  TAG_WAYS-1:0] set_free_invalid;
   logic [2*TAG_WAYS-1:0] free_rotated;
 
   always_comb begin
     for (int way = 0; way < TAG_WAYS; way++) begin
       automatic logic [INDEX_W-1:0] index = line_index(lookup_set, TAG_WAY_W'(way));
-      automatic logic usable = valid_q[index] && !state_bad[index] && !lookup_tag_bad[way]
-                               && !kill_q[index];
+      automatic
+      logic
+      usable = valid_q[index] && !state_bad[index] && !lookup_tag_bad[way] && !kill_q[index];
       set_valid[way] = valid_q[index];
       set_bad[way] = state_bad[index] || (valid_q[index] && lookup_tag_bad[way]);
       set_hit[way] = usable && lookup_match[way]
@@ -182,7 +183,7 @@ module abt_tag_bank
   always_comb begin
     free_rotated = {set_free, set_free} >> next_way_q[lookup_set];
     victim_found = |set_free;
-    victim_way = '0;
+    victim_way   = '0;
     if (|set_free_invalid) begin
       for (int way = TAG_WAYS - 1; way >= 0; way--) begin
         if (set_free_invalid[way]) begin
@@ -199,24 +200,24 @@ module abt_tag_bank
   end
 
   // Count changes: one reference taken and one released per clock
-  logic [INDEX_W-1:0]      take_index;
-  logic [INDEX_W-1:0]      alloc_index;
-  logic                    count_up;
-  logic [INDEX_W-1:0]      count_up_index;
-  logic                    count_up_lost;
-  logic                    count_down_lost;
-  logic [REFCOUNT_W-1:0]   take_value;
-  logic [REFCOUNT_W-1:0]   count_up_value;
-  logic [REFCOUNT_W-1:0]   count_down_value;
+  logic [   INDEX_W-1:0] take_index;
+  logic [   INDEX_W-1:0] alloc_index;
+  logic                  count_up;
+  logic [   INDEX_W-1:0] count_up_index;
+  logic                  count_up_lost;
+  logic                  count_down_lost;
+  logic [REFCOUNT_W-1:0] take_value;
+  logic [REFCOUNT_W-1:0] count_up_value;
+  logic [REFCOUNT_W-1:0] count_down_value;
   /* verilator lint_off UNUSEDSIGNAL */
   // the data half of the code repeats the value
-  logic [ECC_WORD_W-1:0]   take_word;
-  logic [ECC_WORD_W-1:0]   alloc_word;
-  logic [ECC_WORD_W-1:0]   count_down_word;
+  logic [ECC_WORD_W-1:0] take_word;
+  logic [ECC_WORD_W-1:0] alloc_word;
+  logic [ECC_WORD_W-1:0] count_down_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CHECK_W-1:0]      count_up_check;
-  logic [CHECK_W-1:0]      count_down_check;
-  logic                    count_same;
+  logic [   CHECK_W-1:0] count_up_check;
+  logic [   CHECK_W-1:0] count_down_check;
+  logic                  count_same;
 
   assign take_index = line_index(lookup_set, take_way);
   assign alloc_index = line_index(alloc_set, alloc_way);
@@ -323,10 +324,11 @@ module abt_tag_bank
       pinned_q <= pinned_q | count_lost;
 
       for (int index = 0; index < LINES; index++) begin
-        automatic logic in_lookup_set = lookup_valid
-                                        && index[INDEX_W-1:TAG_WAY_W] == lookup_set;
+        automatic logic in_lookup_set = lookup_valid && index[INDEX_W-1:TAG_WAY_W] == lookup_set;
         automatic logic way_kill = in_lookup_set && set_kill[index[TAG_WAY_W-1:0]];
-        automatic logic drained = release_valid && !count_same && release_index == INDEX_W'(index)
+        automatic
+        logic
+        drained = release_valid && !count_same && release_index == INDEX_W'(index)
                                   && count_down_value == '0 && !count_down_lost;
 
         if (alloc_write && alloc_index == INDEX_W'(index)) begin
@@ -340,8 +342,9 @@ module abt_tag_bank
           state_q[index] <= update_state;
           xlate_q[index] <= update_xlate;
           data_error_q[index] <= update_data_error;
-          state_parity_q[index] <= state_parity(valid_q[index], update_state, update_xlate,
-                                                update_data_error);
+          state_parity_q[index] <= state_parity(
+              valid_q[index], update_state, update_xlate, update_data_error
+          );
           if (way_kill) begin
             kill_q[index] <= 1'b1;
           end

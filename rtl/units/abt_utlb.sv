@@ -6,22 +6,22 @@
 module abt_utlb
   import abt_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    abt_xlate_if.tlb                xlate,
-    abt_ctrl_if.unit                ctrl,
-    output logic                    mmu_req_valid,
-    input  logic                    mmu_req_ready,
-    output logic [WALK_ID_W-1:0]    mmu_req_id,
-    output logic [VPN_W-1:0]        mmu_req_vpn,
-    input  logic                    mmu_rsp_valid,
-    output logic                    mmu_rsp_ready,
-    input  logic [WALK_ID_W-1:0]    mmu_rsp_id,
-    input  logic [PPN_W-1:0]        mmu_rsp_ppn,
-    input  logic                    mmu_rsp_page_size,
-    input  logic [1:0]              mmu_rsp_fault,
-    output logic                    inval_done,
-    output logic [ERR_COUNTERS-1:0] err_event
+    input  logic                               clk,
+    input  logic                               rst_n,
+           abt_xlate_if.tlb                    xlate,
+           abt_ctrl_if.unit                    ctrl,
+    output logic                               mmu_req_valid,
+    input  logic                               mmu_req_ready,
+    output logic            [   WALK_ID_W-1:0] mmu_req_id,
+    output logic            [       VPN_W-1:0] mmu_req_vpn,
+    input  logic                               mmu_rsp_valid,
+    output logic                               mmu_rsp_ready,
+    input  logic            [   WALK_ID_W-1:0] mmu_rsp_id,
+    input  logic            [       PPN_W-1:0] mmu_rsp_ppn,
+    input  logic                               mmu_rsp_page_size,
+    input  logic            [             1:0] mmu_rsp_fault,
+    output logic                               inval_done,
+    output logic            [ERR_COUNTERS-1:0] err_event
 );
   localparam int unsigned ENTRY_W = $clog2(UTLB_ENTRIES);
   localparam int unsigned REQUESTER_W = 8;
@@ -60,85 +60,85 @@ module abt_utlb
   endfunction
 
   // Entries
-  tlb_entry_t [UTLB_ENTRIES-1:0] entry_q;
-  logic [UTLB_ENTRIES-1:0]  entry_parity_q;
-  logic [UTLB_ENTRIES-1:0]  entry_valid_q;
-  logic [UTLB_ENTRIES-1:0]  entry_good;
-  logic [ENTRY_W-1:0]       replace_q;
-  logic [UTLB_ENTRIES-1:0]  fill_onehot;
-  logic                     fill;
+  tlb_entry_t   [UTLB_ENTRIES-1:0] entry_q;
+  logic         [UTLB_ENTRIES-1:0] entry_parity_q;
+  logic         [UTLB_ENTRIES-1:0] entry_valid_q;
+  logic         [UTLB_ENTRIES-1:0] entry_good;
+  logic         [     ENTRY_W-1:0] replace_q;
+  logic         [UTLB_ENTRIES-1:0] fill_onehot;
+  logic                            fill;
 
   // Walks
-  walk_state_e              walk_state_q[WALKS];
-  logic [VPN_W-1:0]         walk_vpn_q[WALKS];
-  logic [PPN_W-1:0]         walk_ppn_q[WALKS];
-  logic [WALKS-1:0]         walk_big_q;
-  logic [WALKS-1:0]         walk_fault_q;
-  logic [WAIT_COUNT_W-1:0]  walk_count_q[WALKS];
-  logic [WAIT_COUNT_W-1:0]  walk_next_q[WALKS];
-  logic [REQUESTER_W-1:0]   waiter_q[WALKS][WAITERS];
-  logic [WALKS-1:0]         walk_free;
-  logic [WALKS-1:0]         walk_match;
-  logic [WALKS-1:0]         walk_issue;
-  logic [WALKS-1:0]         walk_answer;
-  logic [WALKS-1:0]         walk_empty;
-  logic                     all_walks_free;
+  walk_state_e                     walk_state_q    [WALKS];
+  logic         [       VPN_W-1:0] walk_vpn_q      [WALKS];
+  logic         [       PPN_W-1:0] walk_ppn_q      [WALKS];
+  logic         [       WALKS-1:0] walk_big_q;
+  logic         [       WALKS-1:0] walk_fault_q;
+  logic         [WAIT_COUNT_W-1:0] walk_count_q    [WALKS];
+  logic         [WAIT_COUNT_W-1:0] walk_next_q     [WALKS];
+  logic         [ REQUESTER_W-1:0] waiter_q        [WALKS] [WAITERS];
+  logic         [       WALKS-1:0] walk_free;
+  logic         [       WALKS-1:0] walk_match;
+  logic         [       WALKS-1:0] walk_issue;
+  logic         [       WALKS-1:0] walk_answer;
+  logic         [       WALKS-1:0] walk_empty;
+  logic                            all_walks_free;
 
   // Lookup pipeline
-  logic                     skid_valid;
-  logic                     skid_take;
-  lookup_t                  skid_data;
-  logic                     l1_valid_q;
-  lookup_t                  l1_q;
-  logic                     l1_move;
-  logic [UTLB_ENTRIES-1:0]  l1_match;
-  logic                     l2_valid_q;
-  lookup_t                  l2_q;
-  logic [UTLB_ENTRIES-1:0]  l2_match_q;
-  logic [UTLB_ENTRIES-1:0]  l2_match;
-  logic                     l2_any;
-  logic [ENTRY_W-1:0]       l2_first;
-  tlb_entry_t               l2_entry;
-  logic                     l2_hit;
-  logic                     l2_parity_error;
-  logic                     l2_miss;
-  logic                     l2_merge_found;
-  logic [WALK_ID_W-1:0]     l2_merge_walk;
-  logic                     l2_merge;
-  logic                     l2_new_found;
-  logic [WALK_ID_W-1:0]     l2_new_walk;
-  logic                     l2_start;
-  logic                     l2_answer;
-  logic                     l2_list_full;
-  logic                     l2_late;
-  logic                     l2_done;
+  logic                            skid_valid;
+  logic                            skid_take;
+  lookup_t                         skid_data;
+  logic                            l1_valid_q;
+  lookup_t                         l1_q;
+  logic                            l1_move;
+  logic         [UTLB_ENTRIES-1:0] l1_match;
+  logic                            l2_valid_q;
+  lookup_t                         l2_q;
+  logic         [UTLB_ENTRIES-1:0] l2_match_q;
+  logic         [UTLB_ENTRIES-1:0] l2_match;
+  logic                            l2_any;
+  logic         [     ENTRY_W-1:0] l2_first;
+  tlb_entry_t                      l2_entry;
+  logic                            l2_hit;
+  logic                            l2_parity_error;
+  logic                            l2_miss;
+  logic                            l2_merge_found;
+  logic         [   WALK_ID_W-1:0] l2_merge_walk;
+  logic                            l2_merge;
+  logic                            l2_new_found;
+  logic         [   WALK_ID_W-1:0] l2_new_walk;
+  logic                            l2_start;
+  logic                            l2_answer;
+  logic                            l2_list_full;
+  logic                            l2_late;
+  logic                            l2_done;
 
   // Answers from returned walks
-  logic                     drain_found;
-  logic [WALK_ID_W-1:0]     drain_walk;
-  logic [REQUESTER_W-1:0]   drain_id;
+  logic                            drain_found;
+  logic         [   WALK_ID_W-1:0] drain_walk;
+  logic         [ REQUESTER_W-1:0] drain_id;
 
   // MMU port
-  logic                     mmu_req_valid_q;
-  logic [WALK_ID_W-1:0]     mmu_req_id_q;
-  logic [VPN_W-1:0]         mmu_req_vpn_q;
-  logic                     mmu_load;
-  logic                     issue_found;
-  logic [WALK_ID_W-1:0]     issue_walk;
-  logic                     mmu_rsp_ready_q;
-  logic                     mmu_rsp_fire;
-  logic                     mmu_rsp_taken;
+  logic                            mmu_req_valid_q;
+  logic         [   WALK_ID_W-1:0] mmu_req_id_q;
+  logic         [       VPN_W-1:0] mmu_req_vpn_q;
+  logic                            mmu_load;
+  logic                            issue_found;
+  logic         [   WALK_ID_W-1:0] issue_walk;
+  logic                            mmu_rsp_ready_q;
+  logic                            mmu_rsp_fire;
+  logic                            mmu_rsp_taken;
 
   // Responses and invalidate
-  logic                     rsp_valid_q;
-  logic [REQUESTER_W-1:0]   rsp_id_q;
-  logic [PPN_W-1:0]         rsp_ppn_q;
-  logic                     rsp_fault_q;
-  inval_state_e             inval_state_q;
-  logic                     inval_clear;
-  logic                     inval_done_q;
-  logic                     parity_event_q;
-  logic                     fault_event_q;
+  logic                            rsp_valid_q;
+  logic         [ REQUESTER_W-1:0] rsp_id_q;
+  logic         [       PPN_W-1:0] rsp_ppn_q;
+  logic                            rsp_fault_q;
+  inval_state_e                    inval_state_q;
+  logic                            inval_clear;
+  logic                            inval_done_q;
+  logic                            parity_event_q;
+  logic                            fault_event_q;
 
   // Request skid keeps req_ready a flop output
   abt_skid #(
@@ -154,7 +154,7 @@ module abt_utlb
       .out_data(skid_data)
   );
 
-  assign l1_move = !l2_valid_q || l2_done;
+  assign l1_move   = !l2_valid_q || l2_done;
   assign skid_take = !l1_valid_q || l1_move;
 
   always_ff @(posedge clk) begin
@@ -217,11 +217,11 @@ module abt_utlb
 
   always_comb begin
     for (int w = 0; w < WALKS; w++) begin
-      walk_free[w] = (walk_state_q[w] == WALK_FREE);
-      walk_match[w] = !walk_free[w] && (walk_vpn_q[w] == l2_q.vpn);
-      walk_issue[w] = (walk_state_q[w] == WALK_ISSUE);
+      walk_free[w]   = (walk_state_q[w] == WALK_FREE);
+      walk_match[w]  = !walk_free[w] && (walk_vpn_q[w] == l2_q.vpn);
+      walk_issue[w]  = (walk_state_q[w] == WALK_ISSUE);
       walk_answer[w] = (walk_state_q[w] == WALK_DRAIN) && (walk_next_q[w] != walk_count_q[w]);
-      walk_empty[w] = (walk_state_q[w] == WALK_DRAIN) && (walk_next_q[w] == walk_count_q[w]);
+      walk_empty[w]  = (walk_state_q[w] == WALK_DRAIN) && (walk_next_q[w] == walk_count_q[w]);
     end
   end
 
@@ -234,7 +234,7 @@ module abt_utlb
     for (int w = WALKS - 1; w >= 0; w--) begin
       if (walk_match[w]) begin
         l2_merge_found = 1'b1;
-        l2_merge_walk = WALK_ID_W'(w);
+        l2_merge_walk  = WALK_ID_W'(w);
       end
       if (walk_free[w]) begin
         l2_new_walk = WALK_ID_W'(w);
@@ -256,17 +256,17 @@ module abt_utlb
   // Walk table
   always_comb begin
     drain_found = 1'b0;
-    drain_walk = '0;
+    drain_walk  = '0;
     issue_found = 1'b0;
-    issue_walk = '0;
+    issue_walk  = '0;
     for (int w = WALKS - 1; w >= 0; w--) begin
       if (walk_answer[w]) begin
         drain_found = 1'b1;
-        drain_walk = WALK_ID_W'(w);
+        drain_walk  = WALK_ID_W'(w);
       end
       if (walk_issue[w]) begin
         issue_found = 1'b1;
-        issue_walk = WALK_ID_W'(w);
+        issue_walk  = WALK_ID_W'(w);
       end
     end
   end
@@ -281,7 +281,7 @@ module abt_utlb
       for (int w = 0; w < WALKS; w++) begin
         walk_state_q[w] <= WALK_FREE;
         walk_count_q[w] <= '0;
-        walk_next_q[w] <= '0;
+        walk_next_q[w]  <= '0;
       end
     end else begin
       for (int w = 0; w < WALKS; w++) begin
@@ -291,7 +291,7 @@ module abt_utlb
         if (l2_start && (l2_new_walk == WALK_ID_W'(w))) begin
           walk_state_q[w] <= WALK_ISSUE;
           walk_count_q[w] <= WAIT_COUNT_W'(1);
-          walk_next_q[w] <= '0;
+          walk_next_q[w]  <= '0;
         end
         if (l2_merge && (l2_merge_walk == WALK_ID_W'(w))) begin
           walk_count_q[w] <= walk_count_q[w] + 1'b1;
@@ -311,15 +311,15 @@ module abt_utlb
 
   always_ff @(posedge clk) begin
     if (l2_start) begin
-      walk_vpn_q[l2_new_walk] <= l2_q.vpn;
+      walk_vpn_q[l2_new_walk]  <= l2_q.vpn;
       waiter_q[l2_new_walk][0] <= l2_q.id;
     end
     if (l2_merge) begin
       waiter_q[l2_merge_walk][walk_count_q[l2_merge_walk][WAITER_W-1:0]] <= l2_q.id;
     end
     if (mmu_rsp_taken) begin
-      walk_ppn_q[mmu_rsp_id] <= mmu_rsp_ppn;
-      walk_big_q[mmu_rsp_id] <= mmu_rsp_page_size;
+      walk_ppn_q[mmu_rsp_id]   <= mmu_rsp_ppn;
+      walk_big_q[mmu_rsp_id]   <= mmu_rsp_page_size;
       walk_fault_q[mmu_rsp_id] <= (mmu_rsp_fault != 2'd0);
     end
   end
@@ -336,7 +336,7 @@ module abt_utlb
       if (mmu_load) begin
         mmu_req_valid_q <= issue_found;
         if (issue_found) begin
-          mmu_req_id_q <= issue_walk;
+          mmu_req_id_q  <= issue_walk;
           mmu_req_vpn_q <= walk_vpn_q[issue_walk];
         end
       end
@@ -394,13 +394,17 @@ module abt_utlb
       rsp_valid_q <= drain_found || l2_answer || l2_late;
       if (drain_found) begin
         rsp_id_q <= drain_id;
-        rsp_ppn_q <= page_ppn(walk_ppn_q[drain_walk], walk_big_q[drain_walk],
-                              walk_vpn_q[drain_walk][LARGE_PAGE_W-1:0]);
+        rsp_ppn_q <= page_ppn(
+            walk_ppn_q[drain_walk], walk_big_q[drain_walk], walk_vpn_q[drain_walk][LARGE_PAGE_W-1:0]
+        );
         rsp_fault_q <= walk_fault_q[drain_walk];
       end else if (l2_late) begin
         rsp_id_q <= l2_q.id;
-        rsp_ppn_q <= page_ppn(walk_ppn_q[l2_merge_walk], walk_big_q[l2_merge_walk],
-                              walk_vpn_q[l2_merge_walk][LARGE_PAGE_W-1:0]);
+        rsp_ppn_q <= page_ppn(
+            walk_ppn_q[l2_merge_walk],
+            walk_big_q[l2_merge_walk],
+            walk_vpn_q[l2_merge_walk][LARGE_PAGE_W-1:0]
+        );
         rsp_fault_q <= walk_fault_q[l2_merge_walk];
       end else if (l2_answer) begin
         rsp_id_q <= l2_q.id;
@@ -420,14 +424,14 @@ module abt_utlb
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inval_state_q <= INVAL_IDLE;
-      inval_done_q <= 1'b0;
+      inval_state_q  <= INVAL_IDLE;
+      inval_done_q   <= 1'b0;
       parity_event_q <= 1'b0;
-      fault_event_q <= 1'b0;
+      fault_event_q  <= 1'b0;
     end else begin
-      inval_done_q <= inval_clear;
+      inval_done_q   <= inval_clear;
       parity_event_q <= l2_parity_error;
-      fault_event_q <= mmu_rsp_taken && (mmu_rsp_fault != 2'd0);
+      fault_event_q  <= mmu_rsp_taken && (mmu_rsp_fault != 2'd0);
       unique case (inval_state_q)
         INVAL_IDLE: begin
           if (ctrl.tlb_inval_req) begin

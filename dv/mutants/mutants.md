@@ -15,38 +15,43 @@ moves to the list at the end.
 
 | Id | Location | Kind | Operator | Old text | New text | Test | Result |
 |---|---|---|---|---|---|---|---|
-| M01 | rtl/units/abt_dsc.sv:510 | control | invert-rhs | `samp_valid[read.samp_entry] <= 1'b0;` | `samp_valid[read.samp_entry] <= ~(1'b0);` | unit:dsc | killed by unit:dsc:parity_refetch (line moved to 627) |
+| M01 | rtl/units/abt_dsc.sv:626 | control | invert-rhs | `samp_valid[read.samp_entry] <= 1'b0;` | `samp_valid[read.samp_entry] <= ~(1'b0);` | unit:dsc | killed by unit:dsc:parity_refetch |
 | M02 | rtl/units/abt_regs.sv:293 | control | or-to-and | `status[3] = texel_pending \|\| desc_pending \|\| tlb_pending;` | `status[3] = texel_pending && desc_pending \|\| tlb_pending;` | unit:ctrl | killed by unit:ctrl:inv_busy_per_bit |
-| M03 | rtl/units/abt_fpfifo.sv:200 | control | not-drop | `if (!rd.rewind) begin` | `if (rd.rewind) begin` | unit:cache | killed by unit:cache:same_line_twice (line moved to 205) |
+| M03 | rtl/units/abt_fpfifo.sv:205 | control | not-drop | `if (!rd.rewind) begin` | `if (rd.rewind) begin` | unit:cache | killed by unit:cache:same_line_twice |
 | M04 | rtl/units/abt_addr_split.sv:79 | control | eq-to-ne | `last_take = (remaining & ~take) == '0;` | `last_take = (remaining & ~take) != '0;` | unit:addr | killed by unit:addr:test_one_texel_level |
 | M05 | rtl/units/abt_dsc_level.sv:86 | control | invert-rhs | `step <= STEP_IDLE;` | `step <= ~(STEP_IDLE);` | unit:dsc | killed by unit:dsc:hits_and_fills |
-| M06 | rtl/units/abt_miss_refetch.sv:202 | control | invert-rhs | `state_q <= REFETCH_CLOSE;` | `state_q <= ~(REFETCH_CLOSE);` | unit:miss | killed by unit:miss:refetch_lost_before_pending |
+| M06 | rtl/units/abt_miss_refetch.sv:232 | control | invert-rhs | `state_q <= REFETCH_CLOSE;` | `state_q <= ~(REFETCH_CLOSE);` | unit:miss | killed by unit:miss:refetch_lost_before_pending |
 | M07 | rtl/units/abt_miss_route.sv:119 | control | or-to-and | `assign beat_drop = (fill_beat && (entry_drop_held \|\| ref_bad)) \|\| (refetch_beat && refetch_drop);` | `assign beat_drop = (fill_beat && (entry_drop_held && ref_bad)) \|\| (refetch_beat && refetch_drop);` | unit:miss | killed by unit:miss:entry_word_errors |
 | M08 | rtl/units/abt_tag.sv:95 | control | and-to-or | `assign compare_move = compare_valid_q && (!lookup_valid_q \|\| lookup_advance);` | `assign compare_move = compare_valid_q \|\| (!lookup_valid_q \|\| lookup_advance);` | unit:cache | killed by unit:cache:same_line_twice |
 | M09 | rtl/units/abt_miss_route.sv:107 | control | eq-to-ne | `assign refetch_beat = valid_q && (id_q == ARID_REFETCH) && refetch_wait;` | `assign refetch_beat = valid_q && (id_q != ARID_REFETCH) && refetch_wait;` | unit:miss | killed by unit:miss:refetches |
 | M10 | rtl/units/abt_cube.sv:276 | control | minus-to-plus | `if (short_valid[DIFF_READY-1]) begin` | `if (short_valid[DIFF_READY+1]) begin` | unit:lod | line gone |
-| M11 | rtl/units/abt_dsc.sv:216 | control | not-drop | `end else if (!samp_hit) begin` | `end else if (samp_hit) begin` | unit:dsc | killed by unit:dsc:hits_and_fills (line moved to 307) |
-| M12 | rtl/units/abt_cube.sv:271 | control | eq-to-ne | `assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | `assign exit_cube = (delay_out.tex.view != VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | unit:lod | killed by unit:lod:test_cube_faces |
+| M11 | rtl/units/abt_dsc.sv:308 | control | not-drop | `end else if (!samp_hit) begin` | `end else if (samp_hit) begin` | unit:dsc | killed by unit:dsc:hits_and_fills |
+| M12 | rtl/units/abt_cube.sv:276 | control | eq-to-ne | `assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | `assign exit_cube = (delay_out.tex.view != VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M13 | rtl/units/abt_regs.sv:353 | control | not-drop | `assign pslverr = access && !mapped;` | `assign pslverr = access && mapped;` | unit:ctrl | killed by unit:ctrl:reset_values |
 | M14 | rtl/units/abt_miss_route.sv:143 | control | invert-rhs | `assign fill_valid = fill_valid_q;` | `assign fill_valid = ~(fill_valid_q);` | unit:miss | killed by unit:miss:fills |
 | M15 | rtl/units/abt_miss_pick.sv:27 | control | invert-rhs | `first_any = INDEX_W'(bit_index);` | `first_any = ~(INDEX_W'(bit_index));` | unit:miss | killed by unit:miss:fills |
-| M16 | rtl/units/abt_lod_lane.sv:163 | data | invert-rhs | `s1_log <= deriv_log;` | `s1_log <= ~(deriv_log);` | unit:lod | killed by unit:lod:test_magnification_and_minification |
+| M16 | rtl/units/abt_lod_lane.sv:164 | data | invert-rhs | `s1_log <= deriv_log;` | `s1_log <= ~(deriv_log);` | unit:lod | killed by unit:lod:test_magnification_and_minification |
 | M17 | rtl/units/abt_filter_fp_pkg.sv:313 | data | invert-rhs | `packed_value = {5'd0, wide[MANT_W+10:MANT_W+1]};` | `packed_value = ~({5'd0, wide[MANT_W+10:MANT_W+1]});` | unit:filter | killed by unit:filter:nearest_formats |
 | M18 | rtl/units/abt_cube_fadd.sv:183 | data | invert-rhs | `sum = {s2_sign, 31'd0};` | `sum = ~({s2_sign, 31'd0});` | unit:lod | killed by unit:lod:test_cube_zero_derivatives |
-| M19 | rtl/units/abt_cube_face.sv:139 | data | invert-rhs | `select.sc_negate = point[2][31];` | `select.sc_negate = ~(point[2][31]);` | unit:lod | killed by unit:lod:test_cube_faces |
+| M19 | rtl/units/abt_cube_face.sv:140 | data | invert-rhs | `select.sc_negate = point[2][31];` | `select.sc_negate = ~(point[2][31]);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M20 | rtl/units/abt_filter_fp_pkg.sv:267 | data | zero-to-one | `found = 1'b0;` | `found = 1'b1;` | unit:filter | killed by unit:filter:nearest_formats |
-| M21 | rtl/units/abt_miss_refetch.sv:279 | data | minus-to-plus | `pa_code[ECC_DATA_W-1:LINE_PA_W]};` | `pa_code[ECC_DATA_W+1:LINE_PA_W]};` | unit:miss | waived: the line only feeds the lint sink unused_bits, which has no load, so no output can change |
+| M21 | rtl/units/abt_miss_refetch.sv:311 | data | minus-to-plus | `pa_code[ECC_DATA_W-1:LINE_PA_W]};` | `pa_code[ECC_DATA_W+1:LINE_PA_W]};` | unit:miss | waived: the line only feeds the lint sink unused_bits, which has no load, so no output can change |
 | M22 | rtl/units/abt_cube_fmul.sv:31 | data | invert-rhs | `assign exp_a = a[30:23];` | `assign exp_a = ~(a[30:23]);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M23 | rtl/units/abt_cube_recip.sv:50 | data | invert-rhs | `assign seed_fraction = RECIP_SEED[value[22:22-RECIP_INDEX_W+1]][RECIP_SEED_W-2:0];` | `assign seed_fraction = ~(RECIP_SEED[value[22:22-RECIP_INDEX_W+1]][RECIP_SEED_W-2:0]);` | unit:lod | killed by unit:lod:test_cube_faces |
-| M24 | rtl/units/abt_data.sv:436 | data | invert-rhs | `pass_emit = pass_next;` | `pass_emit = ~(pass_next);` | unit:cache | killed by unit:cache:same_line_twice |
+| M24 | rtl/units/abt_data.sv:461 | data | invert-rhs | `pass_emit = pass_next;` | `pass_emit = ~(pass_next);` | unit:cache | killed by unit:cache:same_line_twice |
 | M25 | rtl/units/abt_addr_coord.sv:181 | data | invert-rhs | `part_low_1 <= PART_W'(probe_pos[PROBE_POS_W-2:0]) * PART_W'(step[HALF_MANT_W-1:0]);` | `part_low_1 <= ~(PART_W'(probe_pos[PROBE_POS_W-2:0]) * PART_W'(step[HALF_MANT_W-1:0]));` | unit:addr | killed by unit:addr:test_anisotropic_trilinear |
 | M26 | rtl/units/abt_decode.sv:212 | data | invert-rhs | `color = '0;` | `color = ~('0);` | unit:filter | killed by unit:filter:nearest_formats |
 | M27 | rtl/units/abt_utlb.sv:347 | data | invert-rhs | `assign mmu_req_id = mmu_req_id_q;` | `assign mmu_req_id = ~(mmu_req_id_q);` | unit:utlb | killed by unit:utlb:hits_and_page_sizes |
 | M28 | rtl/units/abt_cube_fadd.sv:179 | data | invert-rhs | `sum = s2_special_value;` | `sum = ~(s2_special_value);` | unit:lod | killed by unit:lod:test_special_values |
 | M29 | rtl/units/abt_fe.sv:404 | data | invert-rhs | `assign unused = ram_single_error ^ out_in_ready ^ fault_in_ready ^ (^fault_count);` | `assign unused = ~(ram_single_error ^ out_in_ready ^ fault_in_ready ^ (^fault_count));` | unit:ctrl | waived: the line only feeds a lint sink with no load, so no output can change |
-| M30 | rtl/units/abt_filter.sv:607 | data | invert-rhs | `result_next.data = '0;` | `result_next.data = ~('0);` | unit:filter | killed by unit:filter:nearest_formats |
+| M30 | rtl/units/abt_filter.sv:628 | data | invert-rhs | `result_next.data = '0;` | `result_next.data = ~('0);` | unit:filter | killed by unit:filter:nearest_formats |
 
 ## Notes on the results
+
+Every RTL and checker file was run through verible-verilog-format after the
+table was drawn. The formatter changed only spacing on the rows' lines and
+wrapped none of them, so each row keeps its fault and its text, and its
+location was moved to the formatted line number.
 
 M02 and M18 survived their first run. M02 is now caught by inv_busy_per_bit in
 dv/unit/ctrl/test_guard.py, which sets one INVALIDATE bit at a time, and M18 by
