@@ -412,13 +412,12 @@ package abt_pkg;
 
   // Fault record
   typedef struct packed {
-    fault_type_e             kind;
-    quad_id_t                id;
-    status_e                 status;
-    logic                    parked;
-    logic [PARK_SLOT_W-1:0]  park_slot;
-    logic [VA_W-1:0]         address;
-    logic [DESC_INDEX_W-1:0] desc_index;
+    fault_type_e            kind;
+    quad_id_t               id;
+    status_e                status;
+    logic                   parked;
+    logic [PARK_SLOT_W-1:0] park_slot;
+    logic [VA_W-1:0]        address;
   } fault_rec_t;
 
   // Error and event counters, one pulse bit each
@@ -448,6 +447,15 @@ package abt_pkg;
     PERF_RBEATS = 4
   } perf_e;
   localparam int unsigned PERF_COUNTERS = 5;
+
+  // Each unit reports how many events of every counter it saw in a cycle
+  localparam int unsigned EVENT_W = 5;
+  localparam int unsigned EVENT_UNITS = 7;
+  localparam int unsigned PERF_UNITS = 3;
+  localparam int unsigned EVENT_SUM_W = EVENT_W + 3;
+  typedef logic [EVENT_W-1:0] event_count_t;
+  typedef event_count_t [ERR_COUNTERS-1:0] err_count_t;
+  typedef event_count_t [PERF_COUNTERS-1:0] perf_count_t;
 
   // Static configuration from REG
   typedef struct packed {

@@ -14,6 +14,7 @@ rtl/if/abt_line_if.sv
 rtl/if/abt_xlate_if.sv
 rtl/if/abt_warp_if.sv
 rtl/if/abt_ctrl_if.sv
+rtl/if/abt_prefetch_if.sv
 rtl/if/abt_faultq_if.sv
 rtl/if/abt_fpfifo_if.sv
 rtl/lib/abt_secded_enc.sv

@@ -148,6 +148,10 @@ module abt_tmu
       .clk  (clk),
       .rst_n(rst_n)
   );
+  abt_prefetch_if prefetch (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   abt_warp_if warp (
       .clk  (clk),
       .rst_n(rst_n)
@@ -185,19 +189,19 @@ module abt_tmu
       .rst_n(rst_n)
   );
 
-  // Event pulses per unit
-  logic [ ERR_COUNTERS-1:0] fe_err;
-  logic [ ERR_COUNTERS-1:0] dsc_err;
-  logic [ ERR_COUNTERS-1:0] tag_err;
-  logic [ ERR_COUNTERS-1:0] miss_err;
-  logic [ ERR_COUNTERS-1:0] utlb_err;
-  logic [ ERR_COUNTERS-1:0] data_err;
-  logic [ ERR_COUNTERS-1:0] fault_err;
-  logic [PERF_COUNTERS-1:0] fe_perf;
-  logic [PERF_COUNTERS-1:0] tag_perf;
-  logic [PERF_COUNTERS-1:0] miss_perf;
-  logic                     quiet;
-  logic                     tlb_inval_done;
+  // Event counts per unit
+  err_count_t  fe_err;
+  err_count_t  dsc_err;
+  err_count_t  tag_err;
+  err_count_t  miss_err;
+  err_count_t  utlb_err;
+  err_count_t  data_err;
+  err_count_t  fault_err;
+  perf_count_t fe_perf;
+  perf_count_t tag_perf;
+  perf_count_t miss_perf;
+  logic        quiet;
+  logic        tlb_inval_done;
 
   abt_fe u_fe (
       .clk(clk),
@@ -216,6 +220,7 @@ module abt_tmu
       .req_grad(req_grad),
       .req_credit(req_credit),
       .quad_out(fe_to_dsc),
+      .prefetch(prefetch),
       .warp(warp),
       .ctrl(ctrl),
       .fault_out(fe_fault),
@@ -229,6 +234,7 @@ module abt_tmu
       .rst_n(rst_n),
       .quad_in(fe_to_dsc),
       .quad_out(dsc_to_cube),
+      .prefetch(prefetch),
       .axi(dsc_axi),
       .side(dsc_side),
       .ctrl(ctrl),
@@ -385,8 +391,8 @@ module abt_tmu
       .faultq(faultq),
       .quiet(quiet),
       .tlb_inval_done(tlb_inval_done),
-      .err_event(fe_err | dsc_err | tag_err | miss_err | utlb_err | data_err | fault_err),
-      .perf_event(fe_perf | tag_perf | miss_perf)
+      .err_event({fe_err, dsc_err, tag_err, miss_err, utlb_err, data_err, fault_err}),
+      .perf_event({fe_perf, tag_perf, miss_perf})
   );
 
 endmodule

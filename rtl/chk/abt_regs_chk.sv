@@ -2,26 +2,26 @@
 module abt_regs_chk
   import abt_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          psel,
-    input logic                          penable,
-    input logic                          pwrite,
-    input logic [            31:0]       prdata,
-    input logic                          pready,
-    input logic                          pslverr,
-    input logic                          irq,
-    input logic                          quiet,
-    input logic                          tlb_inval_done,
-    input logic                          texel_pending,
-    input logic                          desc_pending,
-    input logic                          tlb_pending,
-    input logic                          texel_go,
-    input logic                          desc_go,
-    input logic                          tlb_request,
-    input logic [ERR_COUNTERS-1:0]       err_event,
-    input logic [ERR_COUNTERS-1:0]       write_counter,
-    input logic [ERR_COUNTERS-1:0][31:0] counter
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     psel,
+    input logic                                     penable,
+    input logic                                     pwrite,
+    input logic [            31:0]                  prdata,
+    input logic                                     pready,
+    input logic                                     pslverr,
+    input logic                                     irq,
+    input logic                                     quiet,
+    input logic                                     tlb_inval_done,
+    input logic                                     texel_pending,
+    input logic                                     desc_pending,
+    input logic                                     tlb_pending,
+    input logic                                     texel_go,
+    input logic                                     desc_go,
+    input logic                                     tlb_request,
+    input logic [ERR_COUNTERS-1:0][EVENT_SUM_W-1:0] err_sum,
+    input logic [ERR_COUNTERS-1:0]                  write_counter,
+    input logic [ERR_COUNTERS-1:0][           31:0] counter
 );
 
   // APB timing
@@ -42,11 +42,11 @@ module abt_regs_chk
   a_texel_go :
   assert property (@(posedge clk) disable iff (!rst_n) texel_go |-> ($past(
       texel_pending && quiet
-  ) && !texel_pending));
+  ) && texel_pending));
   a_desc_go :
   assert property (@(posedge clk) disable iff (!rst_n) desc_go |-> ($past(
       desc_pending && quiet
-  ) && !desc_pending));
+  ) && desc_pending));
   a_texel_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (texel_pending && !quiet) |=> texel_pending);
   a_desc_clear :
@@ -64,11 +64,11 @@ module abt_regs_chk
         ((counter[index] == '1) && !write_counter[index]) |=> (counter[index] == '1));
     a_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (!write_counter[index] && (counter[index] != '1))
+        (!write_counter[index] && (counter[index] <= ~32'(err_sum[index])))
         |=> (counter[index] == $past(
         counter[index]
     ) + 32'($past(
-        err_event[index]
+        err_sum[index]
     ))));
   end
 
@@ -95,7 +95,7 @@ bind abt_regs abt_regs_chk u_chk (
     .texel_go(texel_go),
     .desc_go(desc_go),
     .tlb_request(tlb_request),
-    .err_event(err_event),
+    .err_sum(err_sum),
     .write_counter(write_counter),
     .counter(counter)
 );

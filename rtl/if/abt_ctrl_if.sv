@@ -16,6 +16,10 @@ interface abt_ctrl_if
   logic texel_inval_go;
   logic desc_inval_go;
 
+  // Units to REG: the invalidate has cleared its cache
+  logic texel_inval_done;
+  logic desc_inval_done;
+
   // TLB invalidate: the TLB drains its own walks and answers with done
   logic tlb_inval_req;
 
@@ -29,6 +33,8 @@ interface abt_ctrl_if
       output texel_inval_go,
       output desc_inval_go,
       output tlb_inval_req,
+      input texel_inval_done,
+      input desc_inval_done,
       input warps_idle
   );
   modport unit(
@@ -38,6 +44,8 @@ interface abt_ctrl_if
       input texel_inval_go,
       input desc_inval_go,
       input tlb_inval_req,
+      output texel_inval_done,
+      output desc_inval_done,
       output warps_idle
   );
 endinterface

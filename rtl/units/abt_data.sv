@@ -11,13 +11,13 @@
 module abt_data
   import abt_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-           abt_fpfifo_if.data                      rd,
-           abt_line_if.data                        line,
-           abt_stream_if.source                    pass_out,
-           abt_stream_if.source                    fault_out,
-    output logic                [ERR_COUNTERS-1:0] err_event
+    input  logic                clk,
+    input  logic                rst_n,
+           abt_fpfifo_if.data   rd,
+           abt_line_if.data     line,
+           abt_stream_if.source pass_out,
+           abt_stream_if.source fault_out,
+    output err_count_t          err_event
 );
   localparam int unsigned RETRIES = 2;
   localparam int unsigned RETRY_W = 2;
@@ -558,7 +558,6 @@ module abt_data
     fault_next.kind = FAULT_DATA;
     fault_next.id = check_q.entry.side.id;
     fault_next.status = STATUS_DATA_ERROR;
-    fault_next.desc_index = check_q.entry.side.id.desc_index;
     if (action == ACT_DATA_ERROR && !check_q.line_tag_bad[fail_line]) begin
       fault_next.address = {check_q.line_va[fail_line], LINE_OFS_W'(0)};
     end else if (action == ACT_PASS) begin
@@ -588,14 +587,14 @@ module abt_data
   // Events; the miss table counts refetches as it starts them
   always_comb begin
     err_event = '0;
-    err_event[CNT_DATA_SBE] = check_retire && action == ACT_PASS && any_single;
-    err_event[CNT_DATA_DBE] = check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
-                              && |bank_double;
-    err_event[CNT_STATE_PARITY] = check_go
+    err_event[CNT_DATA_SBE] = EVENT_W'(check_retire && action == ACT_PASS && any_single);
+    err_event[CNT_DATA_DBE] = EVENT_W'(check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
+                              && |bank_double);
+    err_event[CNT_STATE_PARITY] = EVENT_W'(check_go
                                   && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
-                                  && |check_q.line_bad;
-    err_event[CNT_TAG_PARITY] = check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
-                                && check_q.line_tag_bad[fail_line];
-    err_event[CNT_FIFO_DBE] = check_retire && (check_q.payload_bad || check_q.side_repaired);
+                                  && |check_q.line_bad);
+    err_event[CNT_TAG_PARITY] = EVENT_W'(check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
+                                && check_q.line_tag_bad[fail_line]);
+    err_event[CNT_FIFO_DBE] = EVENT_W'(check_retire && (check_q.payload_bad || check_q.side_repaired));
   end
 endmodule

@@ -8,16 +8,35 @@ module abt_dsc
   import abt_pkg::*;
   import abt_dsc_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-           abt_stream_if.sink                      quad_in,
-           abt_stream_if.source                    quad_out,
-           abt_axi_rd_if.client                    axi,
-           abt_dsc_side_if.dsc                     side,
-           abt_ctrl_if.unit                        ctrl,
-           abt_stream_if.source                    fault_out,
-    output logic                [ERR_COUNTERS-1:0] err_event
+    input  logic                clk,
+    input  logic                rst_n,
+           abt_stream_if.sink   quad_in,
+           abt_stream_if.source quad_out,
+           abt_prefetch_if.dsc  prefetch,
+           abt_axi_rd_if.client axi,
+           abt_dsc_side_if.dsc  side,
+           abt_ctrl_if.unit     ctrl,
+           abt_stream_if.source fault_out,
+    output err_count_t          err_event
 );
+
+  // Invalidate answer
+  logic desc_inval_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_inval_done_q <= 1'b0;
+    end else begin
+      desc_inval_done_q <= ctrl.desc_inval_go;
+    end
+  end
+
+  assign ctrl.desc_inval_done = desc_inval_done_q;
+
+  // Prefetch hints are not used yet
+  logic unused_prefetch;
+  assign unused_prefetch = ^{prefetch.valid, prefetch.desc_index, prefetch.samp_index,
+                            side.border_error_desc_entry};
 
   localparam int unsigned PIN_W = 9;
   localparam int unsigned FAULT_DEPTH = 2;
@@ -365,7 +384,6 @@ module abt_dsc
     read_fault.id = read.quad.id;
     read_fault.status = STATUS_DESC_ERROR;
     read_fault.address = read.fault_address;
-    read_fault.desc_index = read.quad.desc_index;
   end
 
   always_ff @(posedge clk) begin
@@ -422,7 +440,6 @@ module abt_dsc
     border_fault_in.kind = FAULT_DATA;
     border_fault_in.id = side.border_error_id;
     border_fault_in.status = STATUS_DATA_ERROR;
-    border_fault_in.desc_index = desc_tag[side.border_error_desc_entry];
   end
 
   assign border_fault_push = side.border_error_valid && side.border_error_record;
@@ -693,9 +710,9 @@ module abt_dsc
   // Events
   always_comb begin
     err_event = '0;
-    err_event[CNT_DESC_ERROR] = fault_push;
-    err_event[CNT_DESC_PARITY] = parity_bad || side.border_error_valid;
-    err_event[CNT_BUS_ERROR] = bus_error;
+    err_event[CNT_DESC_ERROR] = EVENT_W'(fault_push);
+    err_event[CNT_DESC_PARITY] = EVENT_W'(parity_bad || side.border_error_valid);
+    err_event[CNT_BUS_ERROR] = EVENT_W'(bus_error);
   end
 
 endmodule

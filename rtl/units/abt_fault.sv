@@ -6,15 +6,15 @@
 module abt_fault
   import abt_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-           abt_warp_if.fault                      warp,
-           abt_stream_if.sink                     fe_rec,
-           abt_stream_if.sink                     dsc_rec,
-           abt_stream_if.sink                     miss_rec,
-           abt_stream_if.sink                     data_rec,
-           abt_faultq_if.fault                    faultq,
-    output logic               [ERR_COUNTERS-1:0] err_event
+    input  logic               clk,
+    input  logic               rst_n,
+           abt_warp_if.fault   warp,
+           abt_stream_if.sink  fe_rec,
+           abt_stream_if.sink  dsc_rec,
+           abt_stream_if.sink  miss_rec,
+           abt_stream_if.sink  data_rec,
+           abt_faultq_if.fault faultq,
+    output err_count_t         err_event
 );
 
   localparam int unsigned QUEUE_PTR_W = $clog2(FAULTQ_DEPTH);
@@ -141,7 +141,6 @@ module abt_fault
     xlate_record.parked = park_now;
     xlate_record.park_slot = park_now ? park_free : '0;
     xlate_record.address = warp.fault_va;
-    xlate_record.desc_index = warp.fault_id.desc_index;
   end
 
   assign fe_rec.ready   = !warp.fault_valid;
@@ -266,7 +265,7 @@ module abt_fault
       err_event <= '0;
     end else begin
       err_event <= '0;
-      err_event[CNT_FAULTQ_OVERFLOW] <= record_drop;
+      err_event[CNT_FAULTQ_OVERFLOW] <= EVENT_W'(record_drop);
     end
   end
 

@@ -22,12 +22,13 @@ module abt_fe
     input  logic                [LANES*6*FP32_W-1:0] req_grad,
     output logic                                     req_credit,
            abt_stream_if.source                      quad_out,
+           abt_prefetch_if.fe                        prefetch,
            abt_warp_if.fe                            warp,
            abt_ctrl_if.unit                          ctrl,
            abt_stream_if.source                      fault_out,
     output logic                                     quiet,
-    output logic                [  ERR_COUNTERS-1:0] err_event,
-    output logic                [ PERF_COUNTERS-1:0] perf_event
+    output err_count_t                               err_event,
+    output perf_count_t                              perf_event
 );
 
   localparam int unsigned COUNT_W = $clog2(BEATS + 1);
@@ -235,6 +236,30 @@ module abt_fe
     end
   end
 
+  // Descriptor prefetch for beats with work
+  logic                    prefetch_valid;
+  logic [DESC_INDEX_W-1:0] prefetch_desc_index;
+  logic [SAMP_INDEX_W-1:0] prefetch_samp_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefetch_valid <= 1'b0;
+    end else begin
+      prefetch_valid <= req_valid && (req_lane_mask != '0) && (first_beat || !cancel[write_slot]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid) begin
+      prefetch_desc_index <= req_desc_index;
+      prefetch_samp_index <= req_samp_index;
+    end
+  end
+
+  assign prefetch.valid = prefetch_valid;
+  assign prefetch.desc_index = prefetch_desc_index;
+  assign prefetch.samp_index = prefetch_samp_index;
+
   // Request credits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -392,9 +417,9 @@ module abt_fe
       perf_event <= '0;
     end else begin
       err_event <= '0;
-      err_event[CNT_REQ_DBE] <= stage_data_error;
+      err_event[CNT_REQ_DBE] <= EVENT_W'(stage_data_error);
       perf_event <= '0;
-      perf_event[PERF_QUADS] <= warp.done_valid && !warp.done_dropped;
+      perf_event[PERF_QUADS] <= EVENT_W'(warp.done_valid && !warp.done_dropped);
     end
   end
 

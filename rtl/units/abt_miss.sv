@@ -6,27 +6,27 @@
 module abt_miss
   import abt_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-           abt_line_if.miss                         line,
-           abt_xlate_if.miss                        xlate,
-           abt_axi_rd_if.engine                     client,
-    output logic                                    m_axi_arvalid,
-    input  logic                                    m_axi_arready,
-    output logic                [     AXI_ID_W-1:0] m_axi_arid,
-    output logic                [   AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic                [              7:0] m_axi_arlen,
-    output logic                [              2:0] m_axi_arsize,
-    output logic                [              1:0] m_axi_arburst,
-    input  logic                                    m_axi_rvalid,
-    output logic                                    m_axi_rready,
-    input  logic                [     AXI_ID_W-1:0] m_axi_rid,
-    input  logic                [   AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic                [              1:0] m_axi_rresp,
-    input  logic                                    m_axi_rlast,
-           abt_stream_if.source                     fault_out,
-    output logic                [ ERR_COUNTERS-1:0] err_event,
-    output logic                [PERF_COUNTERS-1:0] perf_event
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           abt_line_if.miss                      line,
+           abt_xlate_if.miss                     xlate,
+           abt_axi_rd_if.engine                  client,
+    output logic                                 m_axi_arvalid,
+    input  logic                                 m_axi_arready,
+    output logic                [  AXI_ID_W-1:0] m_axi_arid,
+    output logic                [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic                [           7:0] m_axi_arlen,
+    output logic                [           2:0] m_axi_arsize,
+    output logic                [           1:0] m_axi_arburst,
+    input  logic                                 m_axi_rvalid,
+    output logic                                 m_axi_rready,
+    input  logic                [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic                [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic                [           1:0] m_axi_rresp,
+    input  logic                                 m_axi_rlast,
+           abt_stream_if.source                  fault_out,
+    output err_count_t                           err_event,
+    output perf_count_t                          perf_event
 );
   localparam int unsigned ENTRY_W = $clog2(FILL_ENTRIES);
   localparam int unsigned COUNT_W = ENTRY_W + 1;
@@ -248,8 +248,8 @@ module abt_miss
   logic                                aq_ready;
 
   // Events
-  logic         [    ERR_COUNTERS-1:0] err_event_q;
-  logic         [   PERF_COUNTERS-1:0] perf_event_q;
+  err_count_t                          err_event_q;
+  perf_count_t                         perf_event_q;
 
   always_comb begin
     for (int e = 0; e < FILL_ENTRIES; e++) begin
@@ -782,11 +782,11 @@ module abt_miss
       perf_event_q <= '0;
     end else begin
       err_event_q <= '0;
-      err_event_q[CNT_BUS_ERROR] <= r_done && r_line_error;
-      err_event_q[CNT_REFETCH] <= update_from_refetch;
-      err_event_q[CNT_META_ERROR] <= x1_meta || a1_meta || r_new_drop || refetch_lost || close_meta;
+      err_event_q[CNT_BUS_ERROR] <= EVENT_W'(r_done && r_line_error);
+      err_event_q[CNT_REFETCH] <= EVENT_W'(update_from_refetch);
+      err_event_q[CNT_META_ERROR] <= EVENT_W'(x1_meta || a1_meta || r_new_drop || refetch_lost || close_meta);
       perf_event_q <= '0;
-      perf_event_q[PERF_RBEATS] <= r_valid;
+      perf_event_q[PERF_RBEATS] <= EVENT_W'(r_valid);
     end
   end
 

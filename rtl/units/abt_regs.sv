@@ -5,23 +5,23 @@
 module abt_regs
   import abt_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  psel,
-    input  logic                                  penable,
-    input  logic                                  pwrite,
-    input  logic              [             11:0] paddr,
-    input  logic              [             31:0] pwdata,
-    output logic              [             31:0] prdata,
-    output logic                                  pready,
-    output logic                                  pslverr,
-    output logic                                  irq,
-           abt_ctrl_if.regs                       ctrl,
-           abt_faultq_if.regs                     faultq,
-    input  logic                                  quiet,
-    input  logic                                  tlb_inval_done,
-    input  logic              [ ERR_COUNTERS-1:0] err_event,
-    input  logic              [PERF_COUNTERS-1:0] perf_event
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                psel,
+    input  logic                                penable,
+    input  logic                                pwrite,
+    input  logic              [           11:0] paddr,
+    input  logic              [           31:0] pwdata,
+    output logic              [           31:0] prdata,
+    output logic                                pready,
+    output logic                                pslverr,
+    output logic                                irq,
+           abt_ctrl_if.regs                     ctrl,
+           abt_faultq_if.regs                   faultq,
+    input  logic                                quiet,
+    input  logic                                tlb_inval_done,
+    input  err_count_t        [EVENT_UNITS-1:0] err_event,
+    input  perf_count_t       [ PERF_UNITS-1:0] perf_event
 );
 
   localparam int unsigned INVAL_TEXEL = 0;
@@ -159,12 +159,15 @@ module abt_regs
 
   // Invalidates
   // A texel or descriptor invalidate waits for quiet one cycle after its
-  // pending bit is set, so the FE has stopped issue by the time quiet is seen
+  // pending bit is set, so the FE has stopped issue by the time quiet is seen.
+  // The bit stays set until the unit answers that its cache is clear.
   logic texel_pending;
   logic desc_pending;
   logic tlb_pending;
   logic texel_go;
   logic desc_go;
+  logic texel_started;
+  logic desc_started;
   logic tlb_request;
 
   always_ff @(posedge clk) begin
@@ -174,20 +177,28 @@ module abt_regs
       tlb_pending <= 1'b0;
       texel_go <= 1'b0;
       desc_go <= 1'b0;
+      texel_started <= 1'b0;
+      desc_started <= 1'b0;
       tlb_request <= 1'b0;
     end else begin
-      texel_go <= texel_pending && quiet;
-      desc_go <= desc_pending && quiet;
+      texel_go <= texel_pending && !texel_started && quiet;
+      desc_go <= desc_pending && !desc_started && quiet;
       tlb_request <= write_invalidate && pwdata[INVAL_TLB] && !tlb_pending;
 
-      if (texel_pending && quiet) begin
+      if (ctrl.texel_inval_done) begin
         texel_pending <= 1'b0;
+        texel_started <= 1'b0;
+      end else if (texel_pending && quiet) begin
+        texel_started <= 1'b1;
       end else if (write_invalidate && pwdata[INVAL_TEXEL]) begin
         texel_pending <= 1'b1;
       end
 
-      if (desc_pending && quiet) begin
+      if (ctrl.desc_inval_done) begin
         desc_pending <= 1'b0;
+        desc_started <= 1'b0;
+      end else if (desc_pending && quiet) begin
+        desc_started <= 1'b1;
       end else if (write_invalidate && pwdata[INVAL_DESC]) begin
         desc_pending <= 1'b1;
       end
@@ -214,11 +225,31 @@ module abt_regs
   assign faultq.cmd_park_slot = pwdata[PARK_SLOT_W-1:0];
 
   // Error counters saturate, performance counters wrap; a write clears the
-  // counter and an event in the same cycle is counted from zero
-  logic [ ERR_COUNTERS-1:0][31:0] counter;
-  logic [PERF_COUNTERS-1:0][31:0] perf;
-  logic                           counter_changed;
-  logic                           counter_hit;
+  // counter and the events of the same cycle are counted from zero
+  logic [ ERR_COUNTERS-1:0][           31:0] counter;
+  logic [PERF_COUNTERS-1:0][           31:0] perf;
+  logic                                      counter_changed;
+  logic                                      counter_hit;
+
+  // Events of every unit added per counter
+  logic [ ERR_COUNTERS-1:0][EVENT_SUM_W-1:0] err_sum;
+  logic [PERF_COUNTERS-1:0][EVENT_SUM_W-1:0] perf_sum;
+
+  always_comb begin
+    err_sum = '0;
+    for (int index = 0; index < ERR_COUNTERS; index++) begin
+      for (int source = 0; source < EVENT_UNITS; source++) begin
+        err_sum[index] = err_sum[index] + EVENT_SUM_W'(err_event[source][index]);
+      end
+    end
+    perf_sum = '0;
+    for (int index = 0; index < PERF_COUNTERS; index++) begin
+      for (int source = 0; source < PERF_UNITS; source++) begin
+        perf_sum[index] = perf_sum[index] + EVENT_SUM_W'(perf_event[source][index]);
+      end
+    end
+    perf_sum[PERF_CYCLES] = EVENT_SUM_W'(1);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,9 +257,11 @@ module abt_regs
     end else begin
       for (int index = 0; index < ERR_COUNTERS; index++) begin
         if (write_counter[index]) begin
-          counter[index] <= 32'(err_event[index]);
-        end else if (err_event[index] && (counter[index] != COUNTER_MAX)) begin
-          counter[index] <= counter[index] + 1'b1;
+          counter[index] <= 32'(err_sum[index]);
+        end else if (counter[index] > COUNTER_MAX - 32'(err_sum[index])) begin
+          counter[index] <= COUNTER_MAX;
+        end else begin
+          counter[index] <= counter[index] + 32'(err_sum[index]);
         end
       end
     end
@@ -241,14 +274,19 @@ module abt_regs
       for (int index = 0; index < PERF_COUNTERS; index++) begin
         if (write_perf[index]) begin
           perf[index] <= '0;
-        end else if (perf_event[index] || (index == PERF_CYCLES)) begin
-          perf[index] <= perf[index] + 1'b1;
+        end else begin
+          perf[index] <= perf[index] + 32'(perf_sum[index]);
         end
       end
     end
   end
 
-  assign counter_hit = (err_event & counter_irq_enable) != '0;
+  always_comb begin
+    counter_hit = 1'b0;
+    for (int index = 0; index < ERR_COUNTERS; index++) begin
+      counter_hit |= (err_sum[index] != '0) && counter_irq_enable[index];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -338,7 +376,7 @@ module abt_regs
         REG_FAULTQ_HEAD2: begin
           if (faultq.head_valid) begin
             read_data[VA_W-33:0] = faultq.head.address[VA_W-1:32];
-            read_data[31:16] = faultq.head.desc_index;
+            read_data[31:16] = faultq.head.id.desc_index;
           end
         end
         REG_PARK_CMD: read_data = '0;

@@ -8,15 +8,28 @@
 module abt_tag
   import abt_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-           abt_stream_if.sink                       sub_in,
-           abt_stream_if.source                     entry_out,
-           abt_line_if.tag                          line,
-           abt_ctrl_if.unit                         ctrl,
-    output logic                [ ERR_COUNTERS-1:0] err_event,
-    output logic                [PERF_COUNTERS-1:0] perf_event
+    input  logic                clk,
+    input  logic                rst_n,
+           abt_stream_if.sink   sub_in,
+           abt_stream_if.source entry_out,
+           abt_line_if.tag      line,
+           abt_ctrl_if.unit     ctrl,
+    output err_count_t          err_event,
+    output perf_count_t         perf_event
 );
+
+  // Invalidate answer
+  logic texel_inval_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      texel_inval_done_q <= 1'b0;
+    end else begin
+      texel_inval_done_q <= ctrl.texel_inval_go;
+    end
+  end
+
+  assign ctrl.texel_inval_done = texel_inval_done_q;
   localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
 
   function automatic logic [TAG_SET_W-1:0] set_hash(input logic [LINE_VA_W-1:0] line_va);
@@ -301,10 +314,10 @@ module abt_tag
   // Events
   always_comb begin
     err_event = '0;
-    err_event[CNT_TAG_PARITY] = |bank_parity_error;
-    err_event[CNT_META_ERROR] = |bank_meta_error;
+    err_event[CNT_TAG_PARITY] = EVENT_W'(|bank_parity_error);
+    err_event[CNT_META_ERROR] = EVENT_W'(|bank_meta_error);
     perf_event = '0;
-    perf_event[PERF_HITS] = |bank_take;
-    perf_event[PERF_MISSES] = alloc_accept;
+    perf_event[PERF_HITS] = EVENT_W'(|bank_take);
+    perf_event[PERF_MISSES] = EVENT_W'(alloc_accept);
   end
 endmodule

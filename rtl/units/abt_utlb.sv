@@ -6,22 +6,22 @@
 module abt_utlb
   import abt_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-           abt_xlate_if.tlb                    xlate,
-           abt_ctrl_if.unit                    ctrl,
-    output logic                               mmu_req_valid,
-    input  logic                               mmu_req_ready,
-    output logic            [   WALK_ID_W-1:0] mmu_req_id,
-    output logic            [       VPN_W-1:0] mmu_req_vpn,
-    input  logic                               mmu_rsp_valid,
-    output logic                               mmu_rsp_ready,
-    input  logic            [   WALK_ID_W-1:0] mmu_rsp_id,
-    input  logic            [       PPN_W-1:0] mmu_rsp_ppn,
-    input  logic                               mmu_rsp_page_size,
-    input  logic            [             1:0] mmu_rsp_fault,
-    output logic                               inval_done,
-    output logic            [ERR_COUNTERS-1:0] err_event
+    input  logic                            clk,
+    input  logic                            rst_n,
+           abt_xlate_if.tlb                 xlate,
+           abt_ctrl_if.unit                 ctrl,
+    output logic                            mmu_req_valid,
+    input  logic                            mmu_req_ready,
+    output logic            [WALK_ID_W-1:0] mmu_req_id,
+    output logic            [    VPN_W-1:0] mmu_req_vpn,
+    input  logic                            mmu_rsp_valid,
+    output logic                            mmu_rsp_ready,
+    input  logic            [WALK_ID_W-1:0] mmu_rsp_id,
+    input  logic            [    PPN_W-1:0] mmu_rsp_ppn,
+    input  logic                            mmu_rsp_page_size,
+    input  logic            [          1:0] mmu_rsp_fault,
+    output logic                            inval_done,
+    output err_count_t                      err_event
 );
   localparam int unsigned ENTRY_W = $clog2(UTLB_ENTRIES);
   localparam int unsigned REQUESTER_W = 8;
@@ -457,8 +457,8 @@ module abt_utlb
 
   always_comb begin
     err_event = '0;
-    err_event[CNT_TLB_PARITY] = parity_event_q;
-    err_event[CNT_XLATE_FAULT] = fault_event_q;
+    err_event[CNT_TLB_PARITY] = EVENT_W'(parity_event_q);
+    err_event[CNT_XLATE_FAULT] = EVENT_W'(fault_event_q);
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
