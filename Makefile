@@ -44,3 +44,6 @@ clean:
 	rm -rf $(BUILD)
 
 include dv/mutants/Makefile.frag
+-include syn/Makefile.frag
+-include formal/Makefile.frag
+-include dv/coverage/Makefile.frag

@@ -13,6 +13,7 @@ VERILOG_SOURCES = \
 	$(REPO)/rtl/if/abt_stream_if.sv \
 	$(REPO)/rtl/if/abt_warp_if.sv \
 	$(REPO)/rtl/if/abt_ctrl_if.sv \
+	$(REPO)/rtl/if/abt_prefetch_if.sv \
 	$(REPO)/rtl/if/abt_faultq_if.sv \
 	$(REPO)/rtl/lib/abt_secded_enc.sv \
 	$(REPO)/rtl/lib/abt_secded_dec.sv \

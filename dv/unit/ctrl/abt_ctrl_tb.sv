@@ -50,8 +50,11 @@ module abt_ctrl_tb
     input  logic                              fe_texel_pending,
     input  logic                              fe_desc_pending,
     output logic                              quiet,
-    output logic [ERR_COUNTERS-1:0]           fe_err,
-    output logic [PERF_COUNTERS-1:0]          fe_perf,
+    output logic [ERR_COUNTERS*EVENT_W-1:0]   fe_err,
+    output logic [PERF_COUNTERS*EVENT_W-1:0]  fe_perf,
+    output logic                              prefetch_valid,
+    output logic [DESC_INDEX_W-1:0]           prefetch_desc_index,
+    output logic [SAMP_INDEX_W-1:0]           prefetch_samp_index,
 
     // Register block
     input  logic                              psel,
@@ -91,8 +94,10 @@ module abt_ctrl_tb
     input  logic                              regs_warps_idle,
     output logic                              fe_warps_idle,
     input  logic                              tlb_inval_done,
-    input  logic [ERR_COUNTERS-1:0]           err_event,
-    input  logic [PERF_COUNTERS-1:0]          perf_event,
+    input  logic                              texel_inval_done,
+    input  logic                              desc_inval_done,
+    input  logic [EVENT_UNITS*ERR_COUNTERS*EVENT_W-1:0] err_event,
+    input  logic [PERF_UNITS*PERF_COUNTERS*EVENT_W-1:0] perf_event,
 
     // Result return and fault manager
     input  logic                              result_valid,
@@ -142,7 +147,7 @@ module abt_ctrl_tb
     input  logic                              mgr_cmd_in_valid,
     input  logic [1:0]                        mgr_cmd_in,
     input  logic [PARK_SLOT_W-1:0]            mgr_cmd_in_park_slot,
-    output logic [ERR_COUNTERS-1:0]           mgr_err
+    output logic [ERR_COUNTERS*EVENT_W-1:0]   mgr_err
 );
 
   // Assertions are paused while a test preloads a counter through the hierarchy
@@ -159,6 +164,11 @@ module abt_ctrl_tb
   abt_stream_if #(.payload_t(fault_rec_t)) fault_out (.clk(clk), .rst_n(rst_n));
   abt_warp_if warp (.clk(clk), .rst_n(rst_n));
   abt_ctrl_if fe_ctrl (.clk(clk), .rst_n(rst_n));
+  abt_prefetch_if prefetch (.clk(clk), .rst_n(rst_n));
+
+  assign prefetch_valid = prefetch.valid;
+  assign prefetch_desc_index = prefetch.desc_index;
+  assign prefetch_samp_index = prefetch.samp_index;
 
   assign quad_out.ready = quad_ready;
   assign quad_valid = quad_out.valid;
@@ -224,6 +234,7 @@ module abt_ctrl_tb
       .req_grad(req_grad),
       .req_credit(req_credit),
       .quad_out(quad_out),
+      .prefetch(prefetch),
       .warp(warp),
       .ctrl(fe_ctrl),
       .fault_out(fault_out),
@@ -247,6 +258,8 @@ module abt_ctrl_tb
   assign desc_inval_go = regs_ctrl.desc_inval_go;
   assign tlb_inval_req = regs_ctrl.tlb_inval_req;
   assign regs_ctrl.warps_idle = regs_warps_idle;
+  assign regs_ctrl.texel_inval_done = texel_inval_done;
+  assign regs_ctrl.desc_inval_done = desc_inval_done;
 
   assign faultq.head_valid = fq_head_valid;
   assign faultq.head = fault_rec_t'(fq_head);

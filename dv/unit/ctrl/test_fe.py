@@ -17,6 +17,7 @@ CMD_CANCEL = 2
 FAULT_DATA = 7
 CNT_REQ_DBE = 7
 PERF_QUADS = 1
+EVENT_W = 5
 
 
 def random_beat(rng, warp_id, beat, mask=None):
@@ -68,6 +69,7 @@ class FeEnv:
         self.dbe_events = 0
         self.faults = []
         self.buffered = 0
+        self.prefetches = []
 
     async def reset(self):
         dut = self.dut
@@ -79,7 +81,8 @@ class FeEnv:
                      "fe_desc_pending", "psel", "penable", "pwrite", "paddr", "pwdata",
                      "fq_head_valid", "fq_head", "fq_count", "fq_overflow", "fq_park_valid",
                      "fq_park_warp_slot", "fq_park_warp_id", "fq_park_beat", "fq_park_va",
-                     "regs_quiet", "regs_warps_idle", "tlb_inval_done", "err_event", "perf_event"):
+                     "regs_quiet", "regs_warps_idle", "tlb_inval_done", "texel_inval_done", "desc_inval_done",
+                     "err_event", "perf_event"):
             getattr(dut, name).value = 0
         dut.quad_ready.value = 1
         dut.fe_fault_ready.value = 1
@@ -124,12 +127,11 @@ class FeEnv:
                 })
             if int(dut.fe_fault_valid.value) and int(dut.fe_fault_ready.value):
                 self.faults.append(int(dut.fe_fault_kind.value))
-            perf = int(dut.fe_perf.value)
-            if perf & (1 << PERF_QUADS):
-                self.quads_perf += 1
-            if int(dut.fe_err.value) & (1 << CNT_REQ_DBE):
-                self.dbe_events += 1
+            self.quads_perf += (int(dut.fe_perf.value) >> (EVENT_W * PERF_QUADS)) & ((1 << EVENT_W) - 1)
+            self.dbe_events += (int(dut.fe_err.value) >> (EVENT_W * CNT_REQ_DBE)) & ((1 << EVENT_W) - 1)
             self.buffered += int(dut.u_fe.u_reqram.buffer_valid.value)
+            if int(dut.prefetch_valid.value):
+                self.prefetches.append((int(dut.prefetch_desc_index.value), int(dut.prefetch_samp_index.value)))
 
             # Drive the next edge
             dut.req_valid.value = 0
@@ -536,3 +538,38 @@ async def reset_mid_traffic(dut):
     assert env.credits == credits + WARP_SLOTS
     assert int(dut.quiet.value) == 1
     assert int(dut.idle.value) == (1 << WARP_SLOTS) - 1
+
+
+@cocotb.test()
+async def prefetch_hints(dut):
+    """Every accepted beat with an active lane gives one hint; empty beats and cancelled warps give none."""
+    env = FeEnv(dut, seed=11)
+    await env.reset()
+    await env.tick(40)
+    masks = [0xF, 0, 0x1, 0x8, 0, 0x3, 0xF, 0x2]
+    beats = env.send_warp(3, masks=masks)
+    await env.tick(BEATS + 4)
+    expected = [(beat["desc"], beat["samp"]) for beat in beats if beat["mask"]]
+    assert env.prefetches == expected, env.prefetches
+
+    # Beats of a cancelled warp that arrive after the cancel give no hint
+    env.prefetches.clear()
+    dut.fe_enable.value = 1
+    beats = env.send_warp(21)
+    head = [env.beats.popleft() for _ in range(4)]
+    tail = list(env.beats)
+    env.beats.clear()
+    env.beats.extend(head)
+    await env.wait_issued(BEATS + 4)
+    slot = env.issued[-1]["slot"]
+    env.dones.extend([(slot, 0, False), (slot, 1, False)])
+    env.hold = (slot, 2)
+    await env.tick(1)
+    env.dones.extend([(slot, 2, True), (slot, 3, True)])
+    await env.tick(10)
+    env.command = (CMD_CANCEL, slot)
+    await env.tick(4)
+    assert len(env.prefetches) == 4
+    env.beats.extend(tail)
+    await env.tick(BEATS + 4)
+    assert len(env.prefetches) == 4, "a cancelled warp's later beats must not prefetch"

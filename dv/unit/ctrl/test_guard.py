@@ -21,6 +21,7 @@ async def inv_busy_per_bit(dut):
         assert status & INV_BUSY, f"STATUS {status:#x} with only INVALIDATE {bit:#x} pending"
         dut.regs_quiet.value = 1
         await ClockCycles(dut.clk, 5)
+        await pulse(dut, dut.texel_inval_done if bit == 0x1 else dut.desc_inval_done)
         assert await apb.read(INVALIDATE) == 0
         assert (await apb.read(STATUS)) & INV_BUSY == 0
 

@@ -32,6 +32,22 @@ COUNTER_IRQ_ENABLE = 0x280
 PERF_BASE = 0x300
 ERR_COUNTERS = 14
 PERF_COUNTERS = 5
+EVENT_W = 5
+EVENT_UNITS = 7
+PERF_UNITS = 3
+
+
+def events(counts, unit=0, per_unit=ERR_COUNTERS):
+    """Packs {counter: count} for one unit into the flat event-count port."""
+    value = 0
+    for index, count in counts.items():
+        value |= count << (EVENT_W * (unit * per_unit + index))
+    return value
+
+
+def event_bits(mask, per_unit=ERR_COUNTERS):
+    """One event of every counter whose bit is set in mask, all from the first unit."""
+    return events({index: 1 for index in range(per_unit) if (mask >> index) & 1}, per_unit=per_unit)
 BLOCK_ID = 0x41425401
 MASK32 = 0xFFFFFFFF
 
@@ -62,10 +78,10 @@ def mapped_offsets():
 
 
 def pack_record(kind, slot, beat, warp_id, mask, status, parked, park_slot, address, desc_index):
-    """fault_rec_t as a packed vector, first field most significant; the id carries the index too."""
+    """fault_rec_t as a packed vector, first field most significant; the index travels in the quad id."""
     value = kind
     for field, width in ((slot, 5), (beat, 3), (warp_id, 6), (mask, 4), (desc_index, 16), (status, 3), (parked, 1),
-                         (park_slot, 4), (address, 48), (desc_index, 16)):
+                         (park_slot, 4), (address, 48)):
         value = (value << width) | field
     return value
 
@@ -94,7 +110,8 @@ async def setup(dut):
                  "cmd", "cmd_slot", "fe_enable", "fe_texel_pending", "fe_desc_pending", "psel",
                  "penable", "pwrite", "paddr", "pwdata", "fq_head_valid", "fq_head", "fq_count",
                  "fq_overflow", "fq_park_valid", "fq_park_warp_slot", "fq_park_warp_id",
-                 "fq_park_beat", "fq_park_va", "regs_quiet", "regs_warps_idle", "tlb_inval_done", "err_event",
+                 "fq_park_beat", "fq_park_va", "regs_quiet", "regs_warps_idle", "tlb_inval_done",
+                 "texel_inval_done", "desc_inval_done", "err_event",
                  "perf_event"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
@@ -201,8 +218,14 @@ async def invalidates(dut):
     dut.regs_quiet.value = 1
     await ClockCycles(dut.clk, 5)
     assert texel_go.count == 1 and desc_go.count == 1
+    assert await apb.read(INVALIDATE) == 0x3, "each bit stays set until its unit answers"
+    await pulse(dut, dut.texel_inval_done)
+    assert await apb.read(INVALIDATE) == 0x2
+    await pulse(dut, dut.desc_inval_done)
     assert await apb.read(INVALIDATE) == 0
     assert int(dut.texel_inval_pending.value) == 0
+    await ClockCycles(dut.clk, 5)
+    assert texel_go.count == 1 and desc_go.count == 1, "go pulses once per invalidate"
 
     await apb.write(INVALIDATE, 0x4)
     await ClockCycles(dut.clk, 5)
@@ -299,12 +322,12 @@ async def error_counters(dut):
     await apb.write(COUNTER_IRQ_ENABLE, 1 << 5)
     for step in range(max(counts)):
         bits = sum(1 << index for index in range(ERR_COUNTERS) if counts[index] > step and index != 5)
-        await pulse(dut, dut.err_event, bits)
+        await pulse(dut, dut.err_event, event_bits(bits))
     for index in range(ERR_COUNTERS):
         expected = 0 if index == 5 else counts[index]
         assert await apb.read(COUNTER_BASE + 4 * index) == expected, f"counter {index}"
     assert await apb.read(IRQ_STATUS) == 0, "a disabled counter must not set COUNTER_CHANGED"
-    await pulse(dut, dut.err_event, 1 << 5)
+    await pulse(dut, dut.err_event, event_bits(1 << 5))
     assert await apb.read(IRQ_STATUS) == 0x2
     await apb.write(IRQ_ENABLE, 0x2)
     await FallingEdge(dut.clk)
@@ -328,11 +351,11 @@ async def error_counters(dut):
     await FallingEdge(dut.clk)
     dut.assert_off.value = 0
     for _ in range(3):
-        await pulse(dut, dut.err_event, 1 << 8)
+        await pulse(dut, dut.err_event, event_bits(1 << 8))
     assert await apb.read(COUNTER_BASE + 4 * 8) == MASK32
     # A saturated enabled counter still sets COUNTER_CHANGED
     await apb.write(COUNTER_IRQ_ENABLE, 1 << 8)
-    await pulse(dut, dut.err_event, 1 << 8)
+    await pulse(dut, dut.err_event, event_bits(1 << 8))
     assert await apb.read(IRQ_STATUS) == 0x2
 
 
@@ -348,12 +371,41 @@ async def perf_counters(dut):
     assert await apb.read(PERF_BASE) < 10
     for index in range(1, PERF_COUNTERS):
         for _ in range(index + 2):
-            await pulse(dut, dut.perf_event, 1 << index)
+            await pulse(dut, dut.perf_event, event_bits(1 << index, PERF_COUNTERS))
         assert await apb.read(PERF_BASE + 4 * index) == index + 2
     await apb.write(PERF_BASE + 4, 0)
     assert await apb.read(PERF_BASE + 4) == 0
     await FallingEdge(dut.clk)
     perf = int(dut.u_regs.perf.value) | (MASK32 << 64)
     dut.u_regs.perf.value = perf
-    await pulse(dut, dut.perf_event, 1 << 2)
+    await pulse(dut, dut.perf_event, event_bits(1 << 2, PERF_COUNTERS))
     assert await apb.read(PERF_BASE + 8) == 0
+
+
+@cocotb.test()
+async def counters_add_events_of_one_cycle(dut):
+    """Events of one counter from several units, and several from one unit, add up in one cycle."""
+    apb = await setup(dut)
+    # DATA_SBE (0): three from one unit and two from another; BUS_ERROR (8): one from each of three units
+    value = events({0: 3}, unit=5) | events({0: 2}, unit=1)
+    for unit in (1, 3, 4):
+        value |= events({8: 1}, unit=unit)
+    await pulse(dut, dut.err_event, value)
+    assert await apb.read(COUNTER_BASE) == 5
+    assert await apb.read(COUNTER_BASE + 4 * 8) == 3
+
+    # The largest count of every unit at once
+    top = (1 << EVENT_W) - 1
+    value = 0
+    for unit in range(EVENT_UNITS):
+        value |= events({2: top}, unit=unit)
+    await pulse(dut, dut.err_event, value)
+    assert await apb.read(COUNTER_BASE + 4 * 2) == EVENT_UNITS * top
+
+    # Performance counts from the three reporting units
+    await apb.write(PERF_BASE + 8, 0)
+    value = 0
+    for unit in range(PERF_UNITS):
+        value |= events({2: unit + 1}, unit=unit, per_unit=PERF_COUNTERS)
+    await pulse(dut, dut.perf_event, value)
+    assert await apb.read(PERF_BASE + 8) == 6

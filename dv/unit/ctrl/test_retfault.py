@@ -13,16 +13,17 @@ FAULT_XLATE = 6
 CMD_REPLAY = 1
 CMD_CANCEL = 2
 CNT_FAULTQ_OVERFLOW = 11
+EVENT_W = 5
 PARK_SLOTS = 16
 FAULTQ_DEPTH = 64
-REC_W = 109
+REC_W = 93
 
 
 def pack_record(record):
     """fault_rec_t as a packed vector, first field most significant."""
     value = record["kind"]
     for field, width in (("slot", 5), ("beat", 3), ("warp_id", 6), ("mask", 4), ("id_desc_index", 16),
-                         ("status", 3), ("parked", 1), ("park_slot", 4), ("address", 48), ("desc_index", 16)):
+                         ("status", 3), ("parked", 1), ("park_slot", 4), ("address", 48)):
         value = (value << width) | record.get(field, 0)
     return value
 
@@ -30,8 +31,8 @@ def pack_record(record):
 def unpack_record(value):
     record = {}
     for field, width in reversed((("kind", 3), ("slot", 5), ("beat", 3), ("warp_id", 6), ("mask", 4),
-                                  ("id_desc_index", 16), ("status", 3), ("parked", 1), ("park_slot", 4), ("address", 48),
-                                  ("desc_index", 16))):
+                                  ("id_desc_index", 16), ("status", 3), ("parked", 1), ("park_slot", 4),
+                                  ("address", 48))):
         record[field] = value & ((1 << width) - 1)
         value >>= width
     return record
@@ -117,8 +118,7 @@ class RetEnv:
                 self.holds.append((int(dut.mgr_hold_slot.value), int(dut.mgr_hold_beat.value)))
             if int(dut.mgr_cmd_valid.value):
                 self.commands.append((int(dut.mgr_cmd.value), int(dut.mgr_cmd_slot.value), self.cycle))
-            if (int(dut.mgr_err.value) >> CNT_FAULTQ_OVERFLOW) & 1:
-                self.overflow_events += 1
+            self.overflow_events += (int(dut.mgr_err.value) >> (EVENT_W * CNT_FAULTQ_OVERFLOW)) & ((1 << EVENT_W) - 1)
 
             # Inputs for the coming edge
             if self.current is None and self.results:
@@ -293,9 +293,8 @@ async def queue_order_and_overflow(dut):
     for index in range(70):
         record = {"kind": env.rng.randrange(8), "slot": env.rng.randrange(32), "beat": index % 8,
                   "warp_id": index % 64, "mask": env.rng.randrange(16),
-                  "id_desc_index": env.rng.getrandbits(16), "status": env.rng.randrange(5),
-                  "parked": 0, "park_slot": 0, "address": env.rng.getrandbits(48),
-                  "desc_index": index}
+                  "id_desc_index": index, "status": env.rng.randrange(5),
+                  "parked": 0, "park_slot": 0, "address": env.rng.getrandbits(48)}
         env.records[env.rng.randrange(4)].append(record)
         made.append(record)
     await env.tick(120)
@@ -306,7 +305,7 @@ async def queue_order_and_overflow(dut):
     kept = env.accepted_records[:FAULTQ_DEPTH]
 
     # A record made in the cycle of a pop of a full queue is kept
-    extra = dict(made[0], desc_index=999)
+    extra = dict(made[0], id_desc_index=999)
     env.records[2].append(extra)
     await env.tick(1, pop=True)
     await env.tick(3)
