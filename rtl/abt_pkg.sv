@@ -48,7 +48,7 @@ package abt_pkg;
 
   localparam logic [AXI_ID_W-1:0] ARID_REFETCH = 8'h80;
   localparam logic [AXI_ID_W-1:0] ARID_DESC = 8'hC0;
-  localparam logic [AXI_ID_W-1:0] ARID_SAMP = 8'hC8;
+  localparam logic [AXI_ID_W-1:0] ARID_SAMP = 8'hD0;
 
   localparam int unsigned WALKS = 8;
   localparam int unsigned WALK_ID_W = 3;
@@ -391,14 +391,26 @@ package abt_pkg;
     logic [TEXELS_PER_PASS-1:0][BANK_ROW_W-1:0] raw;
   } pass_raw_t;
 
-  // DEC to FLT: FP32 RGBA per texel
+  // One texel channel for the filter: the value is sign * significand * 2^exponent
+  localparam int unsigned TERM_SIG_W = 13;
+  localparam int unsigned TERM_EXP_W = 8;
+
   typedef struct packed {
-    pass_mark_t                                           mark;
-    pass_info_t                                           info;
-    logic                                                 xlate_fault;
-    logic [VA_W-1:0]                                      fault_va;
-    texel_ref_t [TEXELS_PER_PASS-1:0]                     texel;
-    logic [TEXELS_PER_PASS-1:0][CHANNELS-1:0][FP32_W-1:0] color;
+    logic                         is_nan;
+    logic                         is_inf;
+    logic                         sign;
+    logic signed [TERM_EXP_W-1:0] exponent;
+    logic [TERM_SIG_W-1:0]        significand;
+  } texel_term_t;
+
+  // DEC to FLT: RGBA terms per texel
+  typedef struct packed {
+    pass_mark_t                                      mark;
+    pass_info_t                                      info;
+    logic                                            xlate_fault;
+    logic [VA_W-1:0]                                 fault_va;
+    texel_ref_t [TEXELS_PER_PASS-1:0]                texel;
+    texel_term_t [TEXELS_PER_PASS-1:0][CHANNELS-1:0] color;
   } pass_texel_t;
 
   // FLT to RET

@@ -1,23 +1,21 @@
 // Assertions for the filter
 module abt_filter_chk
   import abt_pkg::*;
+  import abt_filter_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      in_ready,
-    input logic                      hazard,
-    input logic                      advance,
-    input logic                      corner_skip,
-    input logic                      skip_corner_free,
-    input logic                      skip_gap_empty,
-    input logic                      out_valid,
-    input logic                      out_ready,
-    input result_t                   out_data,
-    input logic    [DSC_ENTRY_W-1:0] out_desc_entry,
-    input logic    [DSC_ENTRY_W-1:0] out_samp_entry,
-    input logic                      unpin_valid,
-    input logic    [DSC_ENTRY_W-1:0] unpin_desc_entry,
-    input logic    [DSC_ENTRY_W-1:0] unpin_samp_entry
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        in_ready,
+    input logic    [TEXELS_PER_PASS-1:0][FOLDED_W-1:0] fold,
+    input logic    [TEXELS_PER_PASS-1:0]               fold_footprint,
+    input logic                                        out_valid,
+    input logic                                        out_ready,
+    input result_t                                     out_data,
+    input logic    [    DSC_ENTRY_W-1:0]               out_desc_entry,
+    input logic    [    DSC_ENTRY_W-1:0]               out_samp_entry,
+    input logic                                        unpin_valid,
+    input logic    [    DSC_ENTRY_W-1:0]               unpin_desc_entry,
+    input logic    [    DSC_ENTRY_W-1:0]               unpin_samp_entry
 );
 
   localparam int unsigned LANE_W = CHANNELS * FP16_W;
@@ -34,6 +32,30 @@ module abt_filter_chk
     return zero;
   endfunction
 
+  localparam int unsigned TAPS = TEXELS_PER_PASS / LANES;
+  localparam int unsigned FOLDED_ONE = 3 << (2 * SUBTEXEL_W);
+
+  // The folded weights of a lane in a pass add up to three, a corner or not
+  function automatic logic folds_whole(input logic [TEXELS_PER_PASS-1:0][FOLDED_W-1:0] weight,
+                                       input logic [TEXELS_PER_PASS-1:0] footprint);
+    logic whole;
+    whole = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned sum;
+      sum = 0;
+      for (int tap = 0; tap < TAPS; tap++) begin
+        sum += int'(weight[lane*TAPS+tap]);
+      end
+      if (sum != ((footprint[lane*TAPS+:TAPS] != '0) ? FOLDED_ONE : 0)) begin
+        whole = 1'b0;
+      end
+    end
+    return whole;
+  endfunction
+
+  a_fold_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) folds_whole(fold, fold_footprint));
+
   // Result holds while stalled
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -41,20 +63,11 @@ module abt_filter_chk
       out_data
   )));
 
-  // Passes flow whenever the result can move, except for one cycle after a back-to-back add
+  // Passes flow whenever the result can move
   a_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((!out_valid || out_ready) && !hazard) |-> in_ready);
-  a_hazard_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (hazard && (!out_valid || out_ready)) |=> !hazard);
+  assert property (@(posedge clk) disable iff (!rst_n) (!out_valid || out_ready) |-> in_ready);
   a_in_stall :
   assert property (@(posedge clk) disable iff (!rst_n) (out_valid && !out_ready) |-> !in_ready);
-
-  // Only a pass without a corner skips, and only over empty corner stages
-  a_skip_corner_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (advance && corner_skip) |-> (skip_corner_free && skip_gap_empty));
 
   // Zero data for errors and for lanes outside the mask
   a_error_zero :
@@ -91,11 +104,8 @@ bind abt_filter abt_filter_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .in_ready(pass_in.ready),
-    .hazard(hazard),
-    .advance(advance),
-    .corner_skip(corner_skip),
-    .skip_corner_free(corner_valid[STAGE_WEIGHT] == '0),
-    .skip_gap_empty(stage_valid[STAGE_CORNER-1:STAGE_WEIGHT+1] == '0),
+    .fold(fold),
+    .fold_footprint(fold_footprint),
     .out_valid(result_out.valid),
     .out_ready(result_out.ready),
     .out_data(result_out.data),

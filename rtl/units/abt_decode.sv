@@ -1,11 +1,11 @@
 // Format decode. Each of the 16 texels of a pass picks its bits out of the bank
 // row that DAT delivered for it, and BC blocks are expanded to 8-bit RGBA on the
-// way, so the second stage only converts texel words to FP32 RGBA. The pass is
-// registered on entry, after selection and on exit, and the registers move
-// together.
+// way, so the second stage only converts texel words to the exact channel terms
+// of the filter. The pass is registered on entry, after selection and on exit,
+// and the registers move together.
 module abt_decode
   import abt_pkg::*;
-  import abt_filter_fp_pkg::*;
+  import abt_filter_pkg::*;
 (
     input logic                clk,
     input logic                rst_n,
@@ -13,7 +13,7 @@ module abt_decode
           abt_stream_if.source pass_out
 );
 
-  typedef logic [CHANNELS-1:0][FP32_W-1:0] rgba_t;
+  typedef texel_term_t [CHANNELS-1:0] rgba_t;
   typedef logic [TEXELS_PER_PASS-1:0][WORD_W-1:0] texel_words_t;
 
   // Divisions by 3, 5 and 7 of palette sums, exact over their ranges
@@ -203,6 +203,67 @@ module abt_decode
     end
   end
 
+  // R32F flushes what cannot reach the accumulator LSB and saturates to infinity at 2^16
+  localparam int unsigned FP32_BIAS = 127;
+  localparam int unsigned FP32_MANT_W = 23;
+  localparam int unsigned R32F_INF_EXP = 16;
+  localparam int unsigned R32F_ZERO_EXP = 50;
+
+  function automatic void r32f_terms(input logic [31:0] bits, output texel_term_t high,
+                                     output texel_term_t low);
+    logic [7:0] biased;
+    logic [FP32_MANT_W:0] significand;
+    biased = bits[FP32_W-2:FP32_MANT_W];
+    significand = {1'b1, bits[FP32_MANT_W-1:0]};
+    high = '0;
+    low = '0;
+    high.sign = bits[31];
+    if (biased == 8'hFF && bits[FP32_MANT_W-1:0] != '0) begin
+      high.is_nan = 1'b1;
+    end else if (biased >= 8'(FP32_BIAS + R32F_INF_EXP)) begin
+      high.is_inf = 1'b1;
+    end else if (biased >= 8'(FP32_BIAS - R32F_ZERO_EXP)) begin
+      high.significand = TERM_SIG_W'(significand[FP32_MANT_W:R32F_SPLIT]);
+      high.exponent = TERM_EXP_W'(biased) - TERM_EXP_W'(FP32_BIAS + FP32_MANT_W - R32F_SPLIT);
+      low.significand = TERM_SIG_W'(significand[R32F_SPLIT-1:0]);
+      low.exponent = TERM_EXP_W'(biased) - TERM_EXP_W'(FP32_BIAS + FP32_MANT_W);
+    end
+  endfunction
+
+  // The sRGB table is read as two narrower ROMs because synthesis refuses an
+  // inferred array over 4096 bits, and the whole table is 5376
+  localparam int unsigned SRGB_CODES = 256;
+
+  typedef logic [SRGB_CODES-1:0][TERM_EXP_W-1:0] srgb_exponents_t;
+  typedef logic [SRGB_CODES-1:0][TERM_SIG_W-1:0] srgb_significands_t;
+
+  function automatic srgb_exponents_t srgb_exponents();
+    srgb_exponents_t values;
+    for (int code = 0; code < SRGB_CODES; code++) begin
+      values[code] = abt_decode_srgb_pkg::SRGB_TO_LINEAR[code][TERM_SIG_W+:TERM_EXP_W];
+    end
+    return values;
+  endfunction
+
+  function automatic srgb_significands_t srgb_significands();
+    srgb_significands_t values;
+    for (int code = 0; code < SRGB_CODES; code++) begin
+      values[code] = abt_decode_srgb_pkg::SRGB_TO_LINEAR[code][TERM_SIG_W-1:0];
+    end
+    return values;
+  endfunction
+
+  localparam srgb_exponents_t SRGB_EXPONENT = srgb_exponents();
+  localparam srgb_significands_t SRGB_SIGNIFICAND = srgb_significands();
+
+  function automatic texel_term_t srgb_term(input logic [7:0] code);
+    texel_term_t term;
+    term = '0;
+    term.exponent = SRGB_EXPONENT[code];
+    term.significand = SRGB_SIGNIFICAND[code];
+    return term;
+  endfunction
+
   // Per-format conversion; BC texels arrive as RGBA8
   function automatic rgba_t decode_word(input format_e format, input logic srgb,
                                         input logic [WORD_W-1:0] bits);
@@ -210,31 +271,31 @@ module abt_decode
     logic [31:0] texel32;
     texel32 = bits[31:0];
     color = '0;
-    color[3] = FP32_ONE;
+    color[3] = code_term(10'd1);
     case (format)
       FMT_RGB10A2: begin
-        color[0] = unorm10_to_fp32(texel32[9:0]);
-        color[1] = unorm10_to_fp32(texel32[19:10]);
-        color[2] = unorm10_to_fp32(texel32[29:20]);
-        color[3] = unorm2_to_fp32(texel32[31:30]);
+        color[0] = code_term(texel32[9:0]);
+        color[1] = code_term(texel32[19:10]);
+        color[2] = code_term(texel32[29:20]);
+        color[3] = code_term(10'(texel32[31:30]));
       end
       FMT_RG16F: begin
-        color[0] = fp16_to_fp32(texel32[15:0]);
-        color[1] = fp16_to_fp32(texel32[31:16]);
+        color[0] = fp16_term(texel32[15:0]);
+        color[1] = fp16_term(texel32[31:16]);
       end
       FMT_RGBA16F: begin
         for (int channel = 0; channel < CHANNELS; channel++) begin
-          color[channel] = fp16_to_fp32(bits[16*channel+:16]);
+          color[channel] = fp16_term(bits[16*channel+:16]);
         end
       end
       FMT_R32F: begin
-        color[0] = is_zero32(texel32) ? {texel32[31], 31'd0} : texel32;
+        r32f_terms(texel32, color[0], color[1]);
       end
       default: begin
         for (int channel = 0; channel < CHANNELS; channel++) begin
-          color[channel] = unorm8_to_fp32(texel32[8*channel+:8]);
+          color[channel] = code_term(10'(texel32[8*channel+:8]));
           if (srgb && channel < 3) begin
-            color[channel] = abt_decode_srgb_pkg::SRGB_TO_LINEAR[texel32[8*channel+:8]];
+            color[channel] = srgb_term(texel32[8*channel+:8]);
           end
         end
       end

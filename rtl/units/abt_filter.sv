@@ -1,12 +1,13 @@
-// Texture filter. Every lane weights the four texels of its footprint in FP32,
-// scales the result by its level weight, adds the fine and coarse terms of a
-// probe and sums the probes of its quad. A pass without a cube corner skips the
-// corner stages when they are empty. On the last pass the sum is scaled by
-// 1/N, rounded once to FP16 and sent to result return, and the quad's
-// descriptor and sampler entries are unpinned.
+// Texture filter. Each texel's weight is the exact product of its bilinear and
+// level weights, with a cube corner folded into the other three taps, and every
+// texel channel is multiplied by it exactly. The products of a lane and channel
+// are summed without loss over the passes of the quad, and on the last pass the
+// sum is divided by 3 N D with one table constant and rounded once to FP16.
+// The result goes to result return, and the quad's descriptor and sampler
+// entries are unpinned.
 module abt_filter
   import abt_pkg::*;
-  import abt_filter_fp_pkg::*;
+  import abt_filter_pkg::*;
 (
     input logic                  clk,
     input logic                  rst_n,
@@ -16,47 +17,22 @@ module abt_filter
 );
 
   localparam int unsigned TEXELS_PER_LANE = TEXELS_PER_PASS / LANES;
+  localparam int unsigned TERMS = TEXELS_PER_LANE + 1;
   localparam int unsigned WEIGHT_ONE = 1 << SUBTEXEL_W;
   localparam int unsigned LEVEL_ONE = 1 << LOD_FRAC_W;
+  localparam int unsigned BILINEAR_ONE = WEIGHT_ONE * WEIGHT_ONE;
 
-  // Pass pipeline after the input register: weights at 0, cube corner values at
-  // 6, products at 8, pair sums at 10, bilinear value at 12, level term at 14
-  // and probe value at 16
-  localparam int unsigned STAGE_WEIGHT = 0;
-  localparam int unsigned STAGE_CORNER_SUM = 2;
-  localparam int unsigned STAGE_CORNER = 6;
-  localparam int unsigned STAGE_FILTERED = 12;
-  localparam int unsigned STAGE_LEVEL = 14;
-  localparam int unsigned STAGE_PROBE = 16;
-  localparam int unsigned STAGES = STAGE_PROBE + 1;
+  // Pass stages after the input register: folded weights at 0, weights at 1,
+  // products at 2 and 3 (tap), aligned products at 4 and the pass sum at 5
+  // (sum). The quad total follows at 6, then three end stages (round).
+  localparam int unsigned STAGE_WEIGHT = 1;
+  localparam int unsigned STAGE_PRODUCT = 3;
+  localparam int unsigned STAGE_PASS_SUM = 5;
+  localparam int unsigned STAGES = STAGE_PASS_SUM + 1;
+  localparam int unsigned END_STAGES = 4;
 
-  // Quad pipeline after the accumulator: the 1/N product takes two stages
-  localparam int unsigned SCALE_STAGES = 2;
-
-  // 1/N for N probes with 16 fraction bits, round to nearest
-  localparam logic [MAX_ANISO:1][16:0] INV_PROBES = {
-    17'd4096,
-    17'd4369,
-    17'd4681,
-    17'd5041,
-    17'd5461,
-    17'd5958,
-    17'd6554,
-    17'd7282,
-    17'd8192,
-    17'd9362,
-    17'd10923,
-    17'd13107,
-    17'd16384,
-    17'd21845,
-    17'd32768,
-    17'd65536
-  };
-
-  localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
-  localparam logic [31:0] FP32_ONE_THIRD = 32'h3EAA_AAAB;
-
-  typedef logic [LANES-1:0][CHANNELS-1:0][FP32_W-1:0] quad_rgba_t;
+  typedef texel_term_t [CHANNELS-1:0] rgba_term_t;
+  typedef special_t [LANES-1:0][CHANNELS-1:0] quad_special_t;
 
   typedef struct packed {
     pass_mark_t      mark;
@@ -68,21 +44,20 @@ module abt_filter
   } pass_meta_t;
 
   typedef struct packed {
-    quad_id_t               id;
-    status_e                status;
-    logic                   xlate_fault;
-    logic [VA_W-1:0]        fault_va;
-    logic [LANES-1:0]       has;
-    logic                   border_bad;
-    logic                   data_error;
-    logic [DSC_ENTRY_W-1:0] desc_entry;
-    logic [DSC_ENTRY_W-1:0] samp_entry;
+    quad_id_t                             id;
+    status_e                              status;
+    logic                                 xlate_fault;
+    logic [VA_W-1:0]                      fault_va;
+    logic [LANES-1:0]                     has;
+    logic [LANES-1:0][PROBE_W-1:0]        probes;
+    logic [CHANNELS-1:0][DENOM_SEL_W-1:0] denom;
+    logic                                 border_bad;
+    logic                                 data_error;
+    logic [DSC_ENTRY_W-1:0]               desc_entry;
+    logic [DSC_ENTRY_W-1:0]               samp_entry;
   } quad_meta_t;
 
   logic advance;
-  logic move;
-  logic hazard;
-  logic corner_skip;
 
   pass_texel_t held;
   logic held_valid;
@@ -90,74 +65,64 @@ module abt_filter
   logic [STAGES-1:0] stage_valid;
   pass_meta_t stage_meta[STAGES];
 
-  logic [LANES-1:0][FP32_W-1:0] level_weight[STAGE_WEIGHT:STAGE_FILTERED];
-
-  logic [LANES-1:0][FP32_W-1:0] level_weight_next;
-  logic [TEXELS_PER_PASS-1:0][CHANNELS-1:0][FP32_W-1:0] tap_color_next;
-  logic [TEXELS_PER_PASS-1:0][FP32_W-1:0] tap_weight_next;
-
-  // Texels and weights wait for the cube corner average
-  logic [TEXELS_PER_PASS-1:0][CHANNELS-1:0][FP32_W-1:0] tap_color[STAGE_WEIGHT:STAGE_CORNER];
-  logic [TEXELS_PER_PASS-1:0][FP32_W-1:0] tap_weight[STAGE_WEIGHT:STAGE_CORNER];
-  logic [LANES-1:0] corner_valid[STAGE_WEIGHT:STAGE_CORNER];
-  logic [LANES-1:0][1:0] corner_tap[STAGE_WEIGHT:STAGE_CORNER];
-  quad_rgba_t corner_own;
-  quad_rgba_t corner_col;
-  quad_rgba_t corner_row;
-  quad_rgba_t corner_pair;
-  quad_rgba_t corner_sum;
-  quad_rgba_t corner_value;
-  logic [TEXELS_PER_PASS-1:0][CHANNELS-1:0][FP32_W-1:0] mul_texel;
-  logic [TEXELS_PER_PASS-1:0][CHANNELS-1:0][FP32_W-1:0] product;
-  logic [LANES-1:0][1:0][CHANNELS-1:0][FP32_W-1:0] pair_sum;
-  quad_rgba_t filtered;
-  quad_rgba_t level_term;
-
-  // Probe value: fine term held until its coarse partner arrives
-  quad_rgba_t fine_term;
-  quad_rgba_t probe_a;
-  quad_rgba_t probe_b;
-  quad_rgba_t probe_value;
-  logic [LANES-1:0] probe_valid[STAGE_LEVEL+1:STAGE_PROBE];
-  logic [LANES-1:0] probe_valid_next;
-  logic [LANES-1:0] fine_hold;
-
   // Border colour copy with even parity
   logic [64:0] border_word;
   logic border_used;
   logic border_bad;
+  rgba_term_t border_term;
 
-  // Accumulator of the quad in progress
-  quad_rgba_t acc;
+  // Folded weights
+  logic [TEXELS_PER_PASS-1:0][FOLDED_W-1:0] fold_next;
+  logic [TEXELS_PER_PASS-1:0] footprint_next;
+  logic [LANES-1:0][LEVEL_WEIGHT_W-1:0] level_next;
+
+  logic [TEXELS_PER_PASS-1:0][FOLDED_W-1:0] fold;
+  logic [TEXELS_PER_PASS-1:0] fold_footprint;
+  logic [TEXELS_PER_PASS-1:0] fold_border;
+  logic [LANES-1:0][LEVEL_WEIGHT_W-1:0] fold_level;
+  rgba_term_t [TEXELS_PER_PASS-1:0] fold_term;
+  rgba_term_t fold_border_term;
+
+  // Weights and flags
+  logic [TEXELS_PER_PASS-1:0][WEIGHT_W-1:0] weight_next;
+  logic [LANES-1:0][WEIGHT_W-1:0] border_weight_next;
+  quad_special_t special_next;
+
+  logic [TEXELS_PER_PASS-1:0][WEIGHT_W-1:0] weight;
+  logic [LANES-1:0][WEIGHT_W-1:0] border_weight;
+  rgba_term_t [TEXELS_PER_PASS-1:0] weight_term;
+  rgba_term_t weight_border_term;
+  quad_special_t special[STAGE_WEIGHT:STAGE_PRODUCT];
+  logic merge;
+  logic [CHANNELS-1:0][SCALE_SHIFT_W-1:0] border_scale;
+
+  // Products and sums
+  product_t [TEXELS_PER_PASS-1:0][CHANNELS-1:0] product;
+  product_t [LANES-1:0][CHANNELS-1:0] border_product;
+  logic signed [ACC_W-1:0] total[LANES][CHANNELS];
+  quad_special_t total_special;
+  logic [LANES-1:0][CHANNELS-1:0][FP16_W-1:0] half;
+
+  // Quad status while its passes arrive
   logic [LANES-1:0] acc_has;
-  logic [LANES-1:0][16:0] acc_inv_probes;
+  logic [LANES-1:0][PROBE_W-1:0] acc_probes;
   status_e acc_status;
   logic acc_border_bad;
   logic acc_data_error;
   logic acc_xlate;
   logic [VA_W-1:0] acc_fault_va;
 
-  add_part_t [LANES-1:0][CHANNELS-1:0] acc_part;
-  add_part_t [LANES-1:0][CHANNELS-1:0] acc_part_next;
-  quad_rgba_t acc_finished;
-  logic [LANES-1:0] acc_fresh;
-  logic [LANES-1:0] acc_has_next;
-  logic [LANES-1:0][16:0] inv_probes_next;
+  logic [LANES-1:0] has_next;
+  logic [LANES-1:0][PROBE_W-1:0] probes_next;
   status_e status_next;
   logic border_bad_next;
   logic data_error_next;
   logic xlate_next;
   logic [VA_W-1:0] fault_va_next;
 
-  // Quad scaled by 1/N, then rounded to FP16
-  logic finish_valid;
-  quad_meta_t finish_meta;
-  logic [LANES-1:0][FP32_W-1:0] finish_factor;
-  logic [SCALE_STAGES:0] scale_valid;
-  quad_meta_t scale_meta[SCALE_STAGES+1];
-  quad_rgba_t scale_sum;
-  logic [LANES-1:0][FP32_W-1:0] scale_factor;
-  quad_rgba_t scaled;
+  // Finished quads: total at 0, then the round stages
+  logic [END_STAGES-1:0] end_valid;
+  quad_meta_t end_meta[END_STAGES];
 
   result_t result_next;
   logic out_border_bad;
@@ -165,18 +130,9 @@ module abt_filter
   logic [DSC_ENTRY_W-1:0] out_desc_entry;
   logic [DSC_ENTRY_W-1:0] out_samp_entry;
 
-  // Pipeline control; every pass stage moves together, and the quad stages
-  // after the accumulator keep moving while an add holds the passes
-  assign move = !result_out.valid || result_out.ready;
-  assign advance = move && !hazard;
+  // Pipeline control; every stage moves together
+  assign advance = !result_out.valid || result_out.ready;
   assign pass_in.ready = advance;
-
-  // Corner skip
-  // A pass without a cube corner has nothing to do until the products, so it moves from
-  // the weight stage straight to the corner stage when no pass sits in between. Passes
-  // behind it are at most at the weight stage, so order is kept.
-  assign corner_skip = stage_valid[STAGE_WEIGHT] && (corner_valid[STAGE_WEIGHT] == '0)
-      && (stage_valid[STAGE_CORNER-1:STAGE_WEIGHT+1] == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -185,10 +141,6 @@ module abt_filter
     end else if (advance) begin
       held_valid  <= pass_in.valid;
       stage_valid <= {stage_valid[STAGES-2:0], held_valid};
-      if (corner_skip) begin
-        stage_valid[STAGE_WEIGHT+1] <= 1'b0;
-        stage_valid[STAGE_CORNER]   <= 1'b1;
-      end
     end
   end
 
@@ -205,23 +157,6 @@ module abt_filter
       stage_meta[0].data_error <= (held.info.status == STATUS_DATA_ERROR);
       for (int stage = 1; stage < STAGES; stage++) begin
         stage_meta[stage] <= stage_meta[stage-1];
-      end
-      for (int stage = STAGE_WEIGHT + 1; stage <= STAGE_FILTERED; stage++) begin
-        level_weight[stage] <= level_weight[stage-1];
-      end
-      for (int stage = STAGE_WEIGHT + 1; stage <= STAGE_CORNER; stage++) begin
-        tap_color[stage] <= tap_color[stage-1];
-        tap_weight[stage] <= tap_weight[stage-1];
-        corner_valid[stage] <= corner_valid[stage-1];
-        corner_tap[stage] <= corner_tap[stage-1];
-      end
-      if (corner_skip) begin
-        stage_meta[STAGE_CORNER] <= stage_meta[STAGE_WEIGHT];
-        level_weight[STAGE_CORNER] <= level_weight[STAGE_WEIGHT];
-        tap_color[STAGE_CORNER] <= tap_color[STAGE_WEIGHT];
-        tap_weight[STAGE_CORNER] <= tap_weight[STAGE_WEIGHT];
-        corner_valid[STAGE_CORNER] <= corner_valid[STAGE_WEIGHT];
-        corner_tap[STAGE_CORNER] <= corner_tap[STAGE_WEIGHT];
       end
     end
   end
@@ -247,267 +182,247 @@ module abt_filter
       border_used = border_used || (held.texel[texel].valid && held.texel[texel].border);
     end
     border_bad = held_valid && !held.mark.null_pass && border_used && (^border_word);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      border_term[channel] = fp16_term(border_word[FP16_W*channel+:FP16_W]);
+    end
   end
 
-  // Texel selection, bilinear and level weights
+  // Bilinear weights, cube corner fold and level weight
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
+      logic in_pass;
       logic [SUBTEXEL_W:0] alpha_low;
       logic [SUBTEXEL_W:0] beta_low;
-      logic [LOD_FRAC_W:0] level_fixed;
+      logic [SUBTEXEL_W:0] alpha_high;
+      logic [SUBTEXEL_W:0] beta_high;
+      logic [TEXELS_PER_LANE-1:0][BILINEAR_W-1:0] bilinear;
+      logic corner;
+      logic [1:0] corner_tap;
+      in_pass = held_valid && !held.mark.null_pass && held.info.weight[lane].active;
       alpha_low = (SUBTEXEL_W + 1)'(WEIGHT_ONE) - {1'b0, held.info.weight[lane].alpha};
       beta_low = (SUBTEXEL_W + 1)'(WEIGHT_ONE) - {1'b0, held.info.weight[lane].beta};
-      level_fixed = (LOD_FRAC_W + 1)'(LEVEL_ONE);
-      if (held.info.weight[lane].blend) begin
-        level_fixed = held.info.weight[lane].coarse
-            ? {1'b0, held.info.weight[lane].level_frac}
-            : (LOD_FRAC_W + 1)'(LEVEL_ONE) - {1'b0, held.info.weight[lane].level_frac};
+      alpha_high = {1'b0, held.info.weight[lane].alpha};
+      beta_high = {1'b0, held.info.weight[lane].beta};
+      bilinear[0] = alpha_low * beta_low;
+      bilinear[1] = alpha_high * beta_low;
+      bilinear[2] = alpha_low * beta_high;
+      bilinear[3] = alpha_high * beta_high;
+      if (!held.info.weight[lane].linear) begin
+        bilinear = '0;
+        bilinear[0] = BILINEAR_W'(BILINEAR_ONE);
       end
-      level_weight_next[lane] = uint_to_fp32(26'(level_fixed), 5'(LOD_FRAC_W));
 
+      corner = 1'b0;
+      corner_tap = '0;
       for (int j = 0; j < TEXELS_PER_LANE; j++) begin
-        logic [2*SUBTEXEL_W+1:0] weight_fixed;
-        tap_color_next[lane*TEXELS_PER_LANE+j] = held.color[lane*TEXELS_PER_LANE+j];
-        if (held.texel[lane*TEXELS_PER_LANE+j].border) begin
-          for (int channel = 0; channel < CHANNELS; channel++) begin
-            tap_color_next[lane*TEXELS_PER_LANE+j][channel] =
-                fp16_to_fp32(border_word[16*channel+:16]);
-          end
+        if (held.texel[lane*TEXELS_PER_LANE+j].corner && held.info.weight[lane].linear) begin
+          corner = 1'b1;
+          corner_tap = 2'(j);
         end
-        case (j)
-          0: weight_fixed = alpha_low * beta_low;
-          1: weight_fixed = {1'b0, held.info.weight[lane].alpha} * beta_low;
-          2: weight_fixed = alpha_low * {1'b0, held.info.weight[lane].beta};
-          default:
-          weight_fixed = {1'b0, held.info.weight[lane].alpha} * {1'b0, held.info.weight[lane].beta};
-        endcase
-        tap_weight_next[lane*TEXELS_PER_LANE+j] = uint_to_fp32(26'(weight_fixed), 5'd16);
-        // Nearest takes texel 0 alone; the other products are -0 so the sums keep it exactly
-        if (!held.info.weight[lane].linear) begin
-          tap_weight_next[lane*TEXELS_PER_LANE+j] = (j == 0) ? FP32_ONE : 32'd0;
-          if (j != 0) begin
-            tap_color_next[lane*TEXELS_PER_LANE+j] = {CHANNELS{FP32_NEG_ZERO}};
-          end
+      end
+
+      // The corner's third goes to each of the other three taps, so all weights carry a factor 3
+      for (int j = 0; j < TEXELS_PER_LANE; j++) begin
+        logic [FOLDED_W-1:0] folded;
+        folded = FOLDED_W'(3 * bilinear[j]);
+        if (corner) begin
+          folded = folded + FOLDED_W'(bilinear[corner_tap]);
         end
+        footprint_next[lane*TEXELS_PER_LANE+j] = in_pass && (held.info.weight[lane].linear
+            ? !(corner && corner_tap == 2'(j)) : (j == 0));
+        fold_next[lane*TEXELS_PER_LANE+j] = footprint_next[lane*TEXELS_PER_LANE+j] ? folded : '0;
+      end
+
+      level_next[lane] = LEVEL_WEIGHT_W'(LEVEL_ONE);
+      if (held.info.weight[lane].blend) begin
+        level_next[lane] = held.info.weight[lane].coarse
+            ? {1'b0, held.info.weight[lane].level_frac}
+            : LEVEL_WEIGHT_W'(LEVEL_ONE) - {1'b0, held.info.weight[lane].level_frac};
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      level_weight[STAGE_WEIGHT] <= level_weight_next;
-      tap_color[STAGE_WEIGHT] <= tap_color_next;
-      tap_weight[STAGE_WEIGHT] <= tap_weight_next;
+      fold <= fold_next;
+      fold_footprint <= footprint_next;
+      fold_level <= level_next;
+      fold_term <= held.color;
+      fold_border_term <= border_term;
+      for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
+        fold_border[texel] <= held.texel[texel].border;
+      end
     end
   end
 
-  // Cube corner: the texel off both edges is the mean of the three that meet there
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        corner_valid[STAGE_WEIGHT][lane] <= 1'b0;
-        corner_tap[STAGE_WEIGHT][lane]   <= '0;
+  // Weights; border taps are weighed together against the one border colour
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [FOLDED_W+1:0] border_fold;
+      border_fold = '0;
+      for (int j = 0; j < TEXELS_PER_LANE; j++) begin
+        int texel;
+        texel = lane * TEXELS_PER_LANE + j;
+        weight_next[texel] = WEIGHT_W'(fold[texel] * fold_level[lane]);
+        if (fold_border[texel]) begin
+          weight_next[texel] = '0;
+          border_fold = border_fold + (FOLDED_W + 2)'(fold[texel]);
+        end
+      end
+      border_weight_next[lane] = WEIGHT_W'(border_fold * fold_level[lane]);
+    end
+  end
+
+  // Infinity and NaN flags of the pass; an infinity times a zero weight is a NaN
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        special_next[lane][channel] = '0;
         for (int j = 0; j < TEXELS_PER_LANE; j++) begin
-          if (held.texel[lane*TEXELS_PER_LANE+j].corner && held.info.weight[lane].linear) begin
-            corner_valid[STAGE_WEIGHT][lane] <= 1'b1;
-            corner_tap[STAGE_WEIGHT][lane]   <= 2'(j);
+          int   texel;
+          logic is_nan;
+          logic is_inf;
+          logic sign;
+          logic zero_weight;
+          texel  = lane * TEXELS_PER_LANE + j;
+          is_nan = fold_term[texel][channel].is_nan;
+          is_inf = fold_term[texel][channel].is_inf;
+          sign   = fold_term[texel][channel].sign;
+          if (fold_border[texel]) begin
+            is_nan = fold_border_term[channel].is_nan;
+            is_inf = fold_border_term[channel].is_inf;
+            sign   = fold_border_term[channel].sign;
+          end
+          zero_weight = (fold[texel] == '0) || (fold_level[lane] == '0);
+          if (fold_footprint[texel]) begin
+            if (is_nan || (is_inf && zero_weight)) begin
+              special_next[lane][channel].nan = 1'b1;
+            end else if (is_inf && !sign) begin
+              special_next[lane][channel].pos_inf = 1'b1;
+            end else if (is_inf) begin
+              special_next[lane][channel].neg_inf = 1'b1;
+            end
           end
         end
       end
     end
   end
 
-  // Taps by footprint position: own is diagonal, column neighbour shares the column
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [1:0] own;
-      logic [1:0] col;
-      logic [1:0] row;
-      own = corner_tap[STAGE_WEIGHT][lane] ^ 2'd3;
-      col = corner_tap[STAGE_WEIGHT][lane] ^ 2'd2;
-      row = corner_tap[STAGE_CORNER_SUM][lane] ^ 2'd1;
-      corner_own[lane] = tap_color[STAGE_WEIGHT][lane*TEXELS_PER_LANE+int'(own)];
-      corner_col[lane] = tap_color[STAGE_WEIGHT][lane*TEXELS_PER_LANE+int'(col)];
-      corner_row[lane] = tap_color[STAGE_CORNER_SUM][lane*TEXELS_PER_LANE+int'(row)];
-    end
-  end
-
-  // Corner value replaces its texel before the products
-  always_comb begin
-    mul_texel = tap_color[STAGE_CORNER];
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (corner_valid[STAGE_CORNER][lane]) begin
-        mul_texel[lane*TEXELS_PER_LANE+int'(corner_tap[STAGE_CORNER][lane])] = corner_value[lane];
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      weight <= weight_next;
+      border_weight <= border_weight_next;
+      weight_term <= fold_term;
+      weight_border_term <= fold_border_term;
+      special[STAGE_WEIGHT] <= special_next;
+      for (int stage = STAGE_WEIGHT + 1; stage <= STAGE_PRODUCT; stage++) begin
+        special[stage] <= special[stage-1];
       end
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_corner
-    for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
-      abt_filter_fadd u_pair_add (
-          .clk(clk),
-          .enable(advance),
-          .a(corner_own[lane][channel]),
-          .b(corner_col[lane][channel]),
-          .sum(corner_pair[lane][channel])
-      );
+  // Channel denominators of the format
+  function automatic logic [DENOM_SEL_W-1:0] denom_select(input format_e format, input logic srgb,
+                                                          input int channel);
+    case (format)
+      FMT_RGB10A2: return (channel == CHANNELS - 1) ? DENOM_UNORM2 : DENOM_UNORM10;
+      FMT_RG16F, FMT_RGBA16F, FMT_R32F: return DENOM_ONE;
+      default: return (srgb && channel < CHANNELS - 1) ? DENOM_ONE : DENOM_UNORM8;
+    endcase
+  endfunction
 
-      abt_filter_fadd u_row_add (
-          .clk(clk),
-          .enable(advance),
-          .a(corner_pair[lane][channel]),
-          .b(corner_row[lane][channel]),
-          .sum(corner_sum[lane][channel])
-      );
-
-      abt_filter_fmul u_third_mul (
-          .clk(clk),
-          .enable(advance),
-          .a(corner_sum[lane][channel]),
-          .b(FP32_ONE_THIRD),
-          .product(corner_value[lane][channel])
-      );
+  always_comb begin
+    merge = stage_meta[STAGE_WEIGHT].info.format == FMT_R32F;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      border_scale[channel] =
+          SCALE_SHIFT_W'(DENOM_SHIFT[denom_select(stage_meta[STAGE_WEIGHT].info.format,
+                                                  stage_meta[STAGE_WEIGHT].info.srgb, channel)]);
     end
   end
 
-  // Bilinear products, pair sums and filtered value
-  for (genvar texel = 0; texel < TEXELS_PER_PASS; texel++) begin : g_texel
-    for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
-      abt_filter_fmul u_weight_mul (
-          .clk(clk),
-          .enable(advance),
-          .a(mul_texel[texel][channel]),
-          .b(tap_weight[STAGE_CORNER][texel]),
-          .product(product[texel][channel])
-      );
-    end
+  // Texel and border products
+  for (genvar texel = 0; texel < TEXELS_PER_PASS; texel++) begin : g_tap
+    abt_filter_tap u_tap (
+        .clk        (clk),
+        .enable     (advance),
+        .weight     (weight[texel]),
+        .term       (weight_term[texel]),
+        .merge      (merge),
+        .scale_shift('0),
+        .product    (product[texel])
+    );
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    abt_filter_tap u_border_tap (
+        .clk        (clk),
+        .enable     (advance),
+        .weight     (border_weight[lane]),
+        .term       (weight_border_term),
+        .merge      (1'b0),
+        .scale_shift(border_scale),
+        .product    (border_product[lane])
+    );
+
     for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
-      for (genvar pair = 0; pair < 2; pair++) begin : g_pair
-        abt_filter_fadd u_pair_add (
-            .clk(clk),
-            .enable(advance),
-            .a(product[lane*TEXELS_PER_LANE+2*pair][channel]),
-            .b(product[lane*TEXELS_PER_LANE+2*pair+1][channel]),
-            .sum(pair_sum[lane][pair][channel])
-        );
-      end
+      product_t terms[TERMS];
 
-      abt_filter_fadd u_final_add (
-          .clk(clk),
-          .enable(advance),
-          .a(pair_sum[lane][0][channel]),
-          .b(pair_sum[lane][1][channel]),
-          .sum(filtered[lane][channel])
-      );
-
-      abt_filter_fmul u_level_mul (
-          .clk(clk),
-          .enable(advance),
-          .a(filtered[lane][channel]),
-          .b(level_weight[STAGE_FILTERED][lane]),
-          .product(level_term[lane][channel])
-      );
-
-      abt_filter_fadd u_probe_add (
-          .clk(clk),
-          .enable(advance),
-          .a(probe_a[lane][channel]),
-          .b(probe_b[lane][channel]),
-          .sum(probe_value[lane][channel])
-      );
-
-      abt_filter_fmul u_scale_mul (
-          .clk(clk),
-          .enable(move),
-          .a(scale_sum[lane][channel]),
-          .b(scale_factor[lane]),
-          .product(scaled[lane][channel])
-      );
-    end
-  end
-
-  // Fine and coarse terms of a probe; a lane without blend adds -0 to keep its value
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (stage_meta[STAGE_LEVEL].info.weight[lane].blend) begin
-          probe_a[lane][channel] = fine_term[lane][channel];
-          probe_b[lane][channel] = level_term[lane][channel];
-        end else begin
-          probe_a[lane][channel] = level_term[lane][channel];
-          probe_b[lane][channel] = FP32_NEG_ZERO;
+      always_comb begin
+        for (int j = 0; j < TEXELS_PER_LANE; j++) begin
+          terms[j] = product[lane*TEXELS_PER_LANE+j][channel];
         end
+        terms[TEXELS_PER_LANE] = border_product[lane][channel];
       end
+
+      abt_filter_sum #(
+          .TERMS(TERMS)
+      ) u_sum (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .enable       (advance),
+          .valid        (stage_valid[STAGE_PRODUCT]),
+          .product      (terms),
+          .special      (special[STAGE_PRODUCT][lane][channel]),
+          .last         (stage_valid[STAGE_PRODUCT] && stage_meta[STAGE_PRODUCT].mark.last_pass),
+          .total        (total[lane][channel]),
+          .total_special(total_special[lane][channel])
+      );
+
+      abt_filter_round u_round (
+          .clk    (clk),
+          .enable (advance),
+          .total  (total[lane][channel]),
+          .special(total_special[lane][channel]),
+          .probes (end_meta[0].probes[lane]),
+          .denom  (end_meta[0].denom[channel]),
+          .half   (half[lane][channel])
+      );
     end
   end
 
+  // Quad status and lanes, gathered as each pass reaches the pass sum
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic blend;
-      logic coarse;
-      blend = stage_meta[STAGE_LEVEL].info.weight[lane].blend;
-      coarse = stage_meta[STAGE_LEVEL].info.weight[lane].coarse;
-      probe_valid_next[lane] = stage_valid[STAGE_LEVEL] && !stage_meta[STAGE_LEVEL].mark.null_pass
-          && stage_meta[STAGE_LEVEL].info.weight[lane].active && (!blend || coarse);
-      fine_hold[lane] = stage_valid[STAGE_LEVEL] && blend && !coarse;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      probe_valid[STAGE_LEVEL+1] <= probe_valid_next;
-      for (int stage = STAGE_LEVEL + 2; stage <= STAGE_PROBE; stage++) begin
-        probe_valid[stage] <= probe_valid[stage-1];
-      end
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (fine_hold[lane]) begin
-          fine_term[lane] <= level_term[lane];
-        end
-      end
-    end
-  end
-
-  // Sum of the probes of a quad. The add takes two cycles, so a lane that adds
-  // in two passes back to back holds the pass pipeline for one cycle.
-  always_comb begin
-    hazard = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      hazard = hazard || (stage_valid[STAGE_PROBE] && probe_valid[STAGE_PROBE][lane]
-                          && acc_has[lane] && acc_fresh[lane]);
-    end
-  end
-
-  always_comb begin
-    acc_has_next = acc_has;
-    inv_probes_next = acc_inv_probes;
+    pass_meta_t meta;
+    meta = stage_meta[STAGE_PASS_SUM];
+    has_next = acc_has;
+    probes_next = acc_probes;
     status_next = acc_status;
-    border_bad_next = acc_border_bad || stage_meta[STAGE_PROBE].border_bad;
-    data_error_next = acc_data_error || stage_meta[STAGE_PROBE].data_error;
+    border_bad_next = acc_border_bad || meta.border_bad;
+    data_error_next = acc_data_error || meta.data_error;
     xlate_next = acc_xlate;
     fault_va_next = acc_fault_va;
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        acc_part_next[lane][channel] = fadd_start(
-            acc_has[lane] ? acc[lane][channel] : FP32_NEG_ZERO, probe_value[lane][channel]);
-      end
-      if (probe_valid[STAGE_PROBE][lane]) begin
-        acc_has_next[lane] = 1'b1;
-      end
-      if (stage_meta[STAGE_PROBE].info.weight[lane].active) begin
-        inv_probes_next[lane] = (stage_meta[STAGE_PROBE].info.weight[lane].probes == '0
-            || stage_meta[STAGE_PROBE].info.weight[lane].probes > PROBE_W'(MAX_ANISO))
-            ? INV_PROBES[1] : INV_PROBES[stage_meta[STAGE_PROBE].info.weight[lane].probes];
+      if (!meta.mark.null_pass && meta.info.weight[lane].active) begin
+        has_next[lane] = 1'b1;
+        probes_next[lane] = meta.info.weight[lane].probes;
       end
     end
-    if (stage_meta[STAGE_PROBE].xlate_fault && !acc_xlate) begin
+    if (meta.xlate_fault && !acc_xlate) begin
       xlate_next = 1'b1;
-      fault_va_next = stage_meta[STAGE_PROBE].fault_va;
+      fault_va_next = meta.fault_va;
     end
-    if (status_rank(stage_meta[STAGE_PROBE].info.status) > status_rank(acc_status)) begin
-      status_next = stage_meta[STAGE_PROBE].info.status;
+    if (status_rank(meta.info.status) > status_rank(acc_status)) begin
+      status_next = meta.info.status;
     end
     if (border_bad_next && status_rank(STATUS_DATA_ERROR) > status_rank(status_next)) begin
       status_next = STATUS_DATA_ERROR;
@@ -530,109 +445,81 @@ module abt_filter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc_has <= '0;
-      acc_fresh <= '0;
       acc_status <= STATUS_OK;
       acc_border_bad <= 1'b0;
       acc_data_error <= 1'b0;
       acc_xlate <= 1'b0;
-    end else begin
-      acc_fresh <= '0;
-      if (advance && stage_valid[STAGE_PROBE]) begin
-        acc_fresh <= probe_valid[STAGE_PROBE];
-        if (stage_meta[STAGE_PROBE].mark.last_pass) begin
-          acc_has <= '0;
-          acc_status <= STATUS_OK;
-          acc_border_bad <= 1'b0;
-          acc_data_error <= 1'b0;
-          acc_xlate <= 1'b0;
-        end else begin
-          acc_has <= acc_has_next;
-          acc_status <= status_next;
-          acc_border_bad <= border_bad_next;
-          acc_data_error <= data_error_next;
-          acc_xlate <= xlate_next;
-        end
-      end
-    end
-  end
-
-  // The sum is finished every cycle; it only changes after a new start
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        acc_finished[lane][channel] = fadd_finish(acc_part[lane][channel]);
+    end else if (advance && stage_valid[STAGE_PASS_SUM]) begin
+      if (stage_meta[STAGE_PASS_SUM].mark.last_pass) begin
+        acc_has <= '0;
+        acc_status <= STATUS_OK;
+        acc_border_bad <= 1'b0;
+        acc_data_error <= 1'b0;
+        acc_xlate <= 1'b0;
+      end else begin
+        acc_has <= has_next;
+        acc_status <= status_next;
+        acc_border_bad <= border_bad_next;
+        acc_data_error <= data_error_next;
+        acc_xlate <= xlate_next;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    acc <= acc_finished;
-    if (advance && stage_valid[STAGE_PROBE]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (probe_valid[STAGE_PROBE][lane]) begin
-          acc_part[lane] <= acc_part_next[lane];
-        end
-      end
-      acc_inv_probes <= inv_probes_next;
-      acc_fault_va   <= fault_va_next;
+    if (advance && stage_valid[STAGE_PASS_SUM]) begin
+      acc_probes   <= probes_next;
+      acc_fault_va <= fault_va_next;
     end
   end
 
-  // Quad end: finish the sum, then scale by 1/N
+  // Finished quads; the total sits in the sum units at end stage 0
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      finish_valid <= 1'b0;
-      scale_valid  <= '0;
-    end else if (move) begin
-      finish_valid <= advance && stage_valid[STAGE_PROBE] && stage_meta[STAGE_PROBE].mark.last_pass;
-      scale_valid <= {scale_valid[SCALE_STAGES-1:0], finish_valid};
+      end_valid <= '0;
+    end else if (advance) begin
+      end_valid <= {
+        end_valid[END_STAGES-2:0],
+        stage_valid[STAGE_PASS_SUM] && stage_meta[STAGE_PASS_SUM].mark.last_pass
+      };
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && stage_valid[STAGE_PROBE] && stage_meta[STAGE_PROBE].mark.last_pass) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        finish_factor[lane] <= uint_to_fp32(26'(inv_probes_next[lane]), 5'd16);
+    if (advance) begin
+      if (stage_valid[STAGE_PASS_SUM] && stage_meta[STAGE_PASS_SUM].mark.last_pass) begin
+        end_meta[0].id <= stage_meta[STAGE_PASS_SUM].info.id;
+        end_meta[0].status <= status_next;
+        end_meta[0].xlate_fault <= xlate_next;
+        end_meta[0].fault_va <= fault_va_next;
+        end_meta[0].has <= has_next;
+        end_meta[0].probes <= probes_next;
+        end_meta[0].border_bad <= border_bad_next;
+        end_meta[0].data_error <= data_error_next;
+        end_meta[0].desc_entry <= stage_meta[STAGE_PASS_SUM].info.desc_entry;
+        end_meta[0].samp_entry <= stage_meta[STAGE_PASS_SUM].info.samp_entry;
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          end_meta[0].denom[channel] <= denom_select(stage_meta[STAGE_PASS_SUM].info.format,
+                                                     stage_meta[STAGE_PASS_SUM].info.srgb, channel);
+        end
       end
-      finish_meta.id <= stage_meta[STAGE_PROBE].info.id;
-      finish_meta.status <= status_next;
-      finish_meta.xlate_fault <= xlate_next;
-      finish_meta.fault_va <= fault_va_next;
-      finish_meta.has <= acc_has_next;
-      finish_meta.border_bad <= border_bad_next;
-      finish_meta.data_error <= data_error_next;
-      finish_meta.desc_entry <= stage_meta[STAGE_PROBE].info.desc_entry;
-      finish_meta.samp_entry <= stage_meta[STAGE_PROBE].info.samp_entry;
-    end
-    if (move) begin
-      if (finish_valid) begin
-        scale_sum <= acc_finished;
-        scale_factor <= finish_factor;
-        scale_meta[0] <= finish_meta;
-      end
-      for (int stage = 1; stage <= SCALE_STAGES; stage++) begin
-        scale_meta[stage] <= scale_meta[stage-1];
+      for (int stage = 1; stage < END_STAGES; stage++) begin
+        end_meta[stage] <= end_meta[stage-1];
       end
     end
   end
 
-  // FP16 rounding and result
+  // Result
   always_comb begin
-    result_next.id = scale_meta[SCALE_STAGES].id;
-    result_next.status = scale_meta[SCALE_STAGES].status;
-    result_next.xlate_fault = scale_meta[SCALE_STAGES].xlate_fault;
-    result_next.fault_va = '0;
-    if (scale_meta[SCALE_STAGES].xlate_fault) begin
-      result_next.fault_va = scale_meta[SCALE_STAGES].fault_va;
-    end
+    result_next.id = end_meta[END_STAGES-1].id;
+    result_next.status = end_meta[END_STAGES-1].status;
+    result_next.xlate_fault = end_meta[END_STAGES-1].xlate_fault;
+    result_next.fault_va = end_meta[END_STAGES-1].xlate_fault ? end_meta[END_STAGES-1].fault_va : '0;
     result_next.data = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (scale_meta[SCALE_STAGES].status == STATUS_OK && scale_meta[SCALE_STAGES].has[lane]
-            && scale_meta[SCALE_STAGES].id.lane_mask[lane]) begin
-          result_next.data[(lane*CHANNELS+channel)*FP16_W+:FP16_W] =
-              fp32_to_fp16(scaled[lane][channel]);
-        end
+      if (end_meta[END_STAGES-1].status == STATUS_OK && end_meta[END_STAGES-1].has[lane]
+          && end_meta[END_STAGES-1].id.lane_mask[lane]) begin
+        result_next.data[lane*CHANNELS*FP16_W+:CHANNELS*FP16_W] = half[lane];
       end
     end
   end
@@ -643,8 +530,8 @@ module abt_filter
       side.unpin_valid <= 1'b0;
       side.border_error_valid <= 1'b0;
     end else begin
-      if (move) begin
-        result_out.valid <= scale_valid[SCALE_STAGES];
+      if (advance) begin
+        result_out.valid <= end_valid[END_STAGES-1];
       end
       side.unpin_valid <= result_out.valid && result_out.ready;
       side.border_error_valid <= result_out.valid && result_out.ready && out_border_bad;
@@ -652,12 +539,12 @@ module abt_filter
   end
 
   always_ff @(posedge clk) begin
-    if (move && scale_valid[SCALE_STAGES]) begin
+    if (advance && end_valid[END_STAGES-1]) begin
       result_out.data <= result_next;
-      out_border_bad  <= scale_meta[SCALE_STAGES].border_bad;
-      out_data_error  <= scale_meta[SCALE_STAGES].data_error;
-      out_desc_entry  <= scale_meta[SCALE_STAGES].desc_entry;
-      out_samp_entry  <= scale_meta[SCALE_STAGES].samp_entry;
+      out_border_bad  <= end_meta[END_STAGES-1].border_bad;
+      out_data_error  <= end_meta[END_STAGES-1].data_error;
+      out_desc_entry  <= end_meta[END_STAGES-1].desc_entry;
+      out_samp_entry  <= end_meta[END_STAGES-1].samp_entry;
     end
     // A border fault is recorded only when it decided the status and no other data error did
     if (result_out.valid && result_out.ready) begin

@@ -1,99 +1,79 @@
-"""Format conversion and filtering as the Sampling arithmetic section of the interface document defines them."""
+"""Texel conversion and filtering as the Sampling arithmetic section of the interface document defines them."""
 import math
+import struct
 from fractions import Fraction
 
-import numpy as np
-
-QNAN32 = 0x7FC00000
 QNAN16 = 0x7E00
-ONE32 = 0x3F800000
-ONE_THIRD32 = 0x3EAAAAAB
+POS_INF16 = 0x7C00
+NEG_INF16 = 0xFC00
 
 FMT_RGBA8, FMT_RGB10A2, FMT_RG16F, FMT_RGBA16F, FMT_R32F = 0, 1, 2, 3, 4
 FMT_BC1, FMT_BC2, FMT_BC3, FMT_BC4, FMT_BC5 = 5, 6, 7, 8, 9
 
-
-# FP32 values are carried as 32-bit integers so that signs of zero and NaNs survive
-def to_float(bits):
-    return np.array([bits], dtype=np.uint32).view(np.float32)[0]
+SRGB_BITS = 13
+R32F_INF_EXP = 16
 
 
-def to_bits(value):
-    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+class Value:
+    """A converted channel: finite with an exact value, or an infinity or NaN."""
+
+    def __init__(self, x=Fraction(0), inf=0, nan=False):
+        self.x = Fraction(x)
+        self.inf = inf
+        self.nan = nan
+
+    def __repr__(self):
+        return "nan" if self.nan else ("%+dinf" % self.inf if self.inf else str(float(self.x)))
 
 
-def is_nan(bits):
-    return (bits >> 23) & 0xFF == 0xFF and bits & 0x7FFFFF != 0
-
-
-def flush(bits):
-    """Denormal operands and results become zero of the same sign."""
-    if (bits >> 23) & 0xFF == 0:
-        return bits & 0x80000000
-    return bits
-
-
-def fp_result(value):
-    bits = to_bits(value)
-    if is_nan(bits):
-        return QNAN32
-    return flush(bits)
-
-
-def fadd(a, b):
-    with np.errstate(all="ignore"):
-        return fp_result(to_float(flush(a)) + to_float(flush(b)))
-
-
-def fmul(a, b):
-    with np.errstate(all="ignore"):
-        return fp_result(to_float(flush(a)) * to_float(flush(b)))
-
-
-def exact_to_fp32(value):
-    """RNE of a non-negative rational to FP32 (normal range only)."""
-    value = Fraction(value)
-    if value == 0:
-        return 0
-    exponent = 0
-    while value >= 2:
-        value /= 2
-        exponent += 1
-    while value < 1:
-        value *= 2
-        exponent -= 1
-    scaled = value * (1 << 23)
-    mant = int(scaled)
-    rest = scaled - mant
-    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and mant % 2 == 1):
-        mant += 1
-    if mant == 1 << 24:
-        mant >>= 1
-        exponent += 1
-    return ((exponent + 127) << 23) | (mant & 0x7FFFFF)
-
-
-def unorm(code, bits):
-    return exact_to_fp32(Fraction(code, (1 << bits) - 1))
-
-
-def srgb(code):
+def srgb_linear(code):
     c = code / 255.0
-    linear = c / 12.92 if c <= 0.04045 else ((c + 0.055) / 1.055) ** 2.4
-    return to_bits(np.float32(linear))
+    return c / 12.92 if c <= 0.04045 else ((c + 0.055) / 1.055) ** 2.4
 
 
-def half_to_single(half):
-    value = np.array([half], dtype=np.uint16).view(np.float16)[0]
-    bits = to_bits(np.float32(value))
-    return bits
+def srgb_table(code):
+    if code == 0:
+        return Fraction(0)
+    exact = Fraction(srgb_linear(code))
+    exponent = math.floor(math.log2(exact))
+    scaled = exact * Fraction(2) ** (SRGB_BITS - 1 - exponent)
+    return math.floor(scaled + Fraction(1, 2)) * Fraction(2) ** (exponent - SRGB_BITS + 1)
 
 
-def single_to_half(bits):
-    if is_nan(bits):
-        return QNAN16
-    with np.errstate(all="ignore"):
-        return int(np.array([to_float(bits)], dtype=np.float32).astype(np.float16).view(np.uint16)[0])
+def half_value(half):
+    sign = -1 if half >> 15 else 1
+    exponent = (half >> 10) & 0x1F
+    mant = half & 0x3FF
+    if exponent == 0x1F:
+        return Value(nan=True) if mant else Value(inf=sign)
+    if exponent == 0:
+        return Value(sign * Fraction(mant, 1 << 24))
+    return Value(sign * Fraction(mant | 0x400) * Fraction(2) ** (exponent - 25))
+
+
+def single_value(bits):
+    sign = -1 if bits >> 31 & 1 else 1
+    exponent = (bits >> 23) & 0xFF
+    mant = bits & 0x7FFFFF
+    if exponent == 0xFF and mant:
+        return Value(nan=True)
+    if exponent == 0:
+        return Value(0)
+    if exponent - 127 >= R32F_INF_EXP:
+        return Value(inf=sign)
+    return Value(sign * Fraction(mant | 0x800000) * Fraction(2) ** (exponent - 150))
+
+
+def denominators(fmt, srgb_flag):
+    if fmt == FMT_RGB10A2:
+        return [1023, 1023, 1023, 3]
+    if fmt in (FMT_RG16F, FMT_RGBA16F, FMT_R32F):
+        return [1, 1, 1, 1]
+    return [1 if srgb_flag and c < 3 else 255 for c in range(4)]
+
+
+def codes_value(codes, srgb_flag):
+    return [Value(srgb_table(v)) if srgb_flag and c < 3 else Value(v) for c, v in enumerate(codes)]
 
 
 def bc_color_palette(block, opaque_only):
@@ -144,60 +124,194 @@ def bc_texel(fmt, block, n):
 
 
 def decode(fmt, srgb_flag, bits):
-    """FP32 RGBA of one texel from its little-endian bits (a whole block for BC)."""
-    one = ONE32
+    """Channel values of one texel from its little-endian bits."""
     if fmt == FMT_RGBA8:
-        codes = [(bits >> (8 * c)) & 0xFF for c in range(4)]
-        return [srgb(v) if srgb_flag and c < 3 else unorm(v, 8) for c, v in enumerate(codes)]
+        return codes_value([(bits >> (8 * c)) & 0xFF for c in range(4)], srgb_flag)
     if fmt == FMT_RGB10A2:
-        return [unorm(bits & 0x3FF, 10), unorm((bits >> 10) & 0x3FF, 10), unorm((bits >> 20) & 0x3FF, 10),
-                unorm((bits >> 30) & 3, 2)]
+        return [Value((bits >> (10 * c)) & 0x3FF) for c in range(3)] + [Value((bits >> 30) & 3)]
     if fmt == FMT_RG16F:
-        return [half_to_single(bits & 0xFFFF), half_to_single((bits >> 16) & 0xFFFF), 0, one]
+        return [half_value(bits & 0xFFFF), half_value((bits >> 16) & 0xFFFF), Value(0), Value(1)]
     if fmt == FMT_RGBA16F:
-        return [half_to_single((bits >> (16 * c)) & 0xFFFF) for c in range(4)]
+        return [half_value((bits >> (16 * c)) & 0xFFFF) for c in range(4)]
     if fmt == FMT_R32F:
-        return [flush(bits & 0xFFFFFFFF), 0, 0, one]
+        return [single_value(bits & 0xFFFFFFFF), Value(0), Value(0), Value(1)]
     raise ValueError(fmt)
 
 
 def decode_bc(fmt, srgb_flag, block, n):
-    codes = bc_texel(fmt, block, n)
-    return [srgb(v) if srgb_flag and c < 3 else unorm(v, 8) for c, v in enumerate(codes)]
+    return codes_value(bc_texel(fmt, block, n), srgb_flag)
 
 
-def bilinear(texels, alpha, beta):
-    """texels: four RGBA lists in the order T00, T10, T01, T11."""
-    w00 = exact_to_fp32(Fraction((256 - alpha) * (256 - beta), 65536))
-    w10 = exact_to_fp32(Fraction(alpha * (256 - beta), 65536))
-    w01 = exact_to_fp32(Fraction((256 - alpha) * beta, 65536))
-    w11 = exact_to_fp32(Fraction(alpha * beta, 65536))
+def border_values(color, fmt, srgb_flag):
+    """The FP16 border colour scaled by each channel's denominator."""
     out = []
-    for c in range(4):
-        first = fadd(fmul(w00, texels[0][c]), fmul(w10, texels[1][c]))
-        second = fadd(fmul(w01, texels[2][c]), fmul(w11, texels[3][c]))
-        out.append(fadd(first, second))
+    for c, denominator in enumerate(denominators(fmt, srgb_flag)):
+        value = half_value((color >> (16 * c)) & 0xFFFF)
+        out.append(Value(value.x * denominator, value.inf, value.nan))
     return out
 
 
-def corner(own, col, row):
-    return [fmul(fadd(fadd(own[c], col[c]), row[c]), ONE_THIRD32) for c in range(4)]
+def end_constant(q):
+    k = -math.ceil(math.log2(q))
+    constant = math.floor(Fraction(2) ** (15 - k) / q + Fraction(1, 2))
+    assert 1 << 15 <= constant < 1 << 16
+    return constant, k
 
 
-def inverse_probes(count):
-    return exact_to_fp32(Fraction(math.floor(Fraction(65536, count) + Fraction(1, 2)), 65536))
+def round_half(value):
+    """RNE of a rational to FP16."""
+    sign = 0x8000 if value < 0 else 0
+    mag = abs(value)
+    if mag == 0:
+        return sign
+    exponent = max(math.floor(math.log2(mag)), -14)
+    while Fraction(2) ** exponent > mag and exponent > -14:
+        exponent -= 1
+    while Fraction(2) ** (exponent + 1) <= mag:
+        exponent += 1
+    step = Fraction(2) ** (exponent - 10)
+    units = mag / step
+    whole = math.floor(units)
+    rest = units - whole
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and whole & 1):
+        whole += 1
+    result = whole * step
+    if result >= 65520 or result > 65504:
+        return sign | 0x7C00
+    if result < Fraction(2) ** -14:
+        return sign | int(result * (1 << 24))
+    e = math.floor(math.log2(result))
+    mant = int(result / Fraction(2) ** (e - 10)) - 0x400
+    return sign | ((e + 15) << 10) | mant
 
 
-def lane_result(probes):
-    """probes: list of (fine value, coarse value or None, frac) per probe, values as RGBA."""
-    acc = None
-    for fine, coarse, frac in probes:
-        if coarse is None:
-            value = fine
+class Lane:
+    """Exact accumulator of one lane over the passes of a quad."""
+
+    def __init__(self):
+        self.acc = [0, 0, 0, 0]
+        self.nan = [False] * 4
+        self.pos_inf = [False] * 4
+        self.neg_inf = [False] * 4
+        self.negative = [False] * 4
+        self.probes = 1
+
+    def add(self, texels, linear, alpha, beta, level_weight, corner=None):
+        """texels: RGBA lists of Value in the order T00, T10, T01, T11 (only T00 for nearest)."""
+        if linear:
+            u = [(256 - alpha) * (256 - beta), alpha * (256 - beta), (256 - alpha) * beta, alpha * beta]
         else:
-            w_fine = exact_to_fp32(Fraction(256 - frac, 256))
-            w_coarse = exact_to_fp32(Fraction(frac, 256))
-            value = [fadd(fmul(fine[c], w_fine), fmul(coarse[c], w_coarse)) for c in range(4)]
-        acc = value if acc is None else [fadd(acc[c], value[c]) for c in range(4)]
-    scale = inverse_probes(len(probes))
-    return [single_to_half(fmul(acc[c], scale)) for c in range(4)]
+            u = [65536]
+        v = [3 * w for w in u]
+        if corner is not None:
+            v = [0 if k == corner else 3 * u[k] + u[corner] for k in range(4)]
+        for k, weight in enumerate(v):
+            if k == corner:
+                continue
+            weight *= level_weight
+            for c in range(4):
+                x = texels[k][c]
+                if x.nan or (x.inf and weight == 0):
+                    self.nan[c] = True
+                elif x.inf > 0:
+                    self.pos_inf[c] = True
+                elif x.inf < 0:
+                    self.neg_inf[c] = True
+                else:
+                    self.negative[c] = self.negative[c] or x.x < 0
+                    term = math.floor(weight * abs(x.x) * (1 << 24))
+                    self.acc[c] += -term if x.x < 0 else term
+
+    def result(self, denominator):
+        out = []
+        for c in range(4):
+            if self.nan[c] or (self.pos_inf[c] and self.neg_inf[c]):
+                out.append(QNAN16)
+            elif self.pos_inf[c]:
+                out.append(POS_INF16)
+            elif self.neg_inf[c]:
+                out.append(NEG_INF16)
+            else:
+                out.append(finish(self.acc[c], self.probes, denominator[c]))
+        return out
+
+
+def finish(acc, probes, denominator):
+    assert abs(acc) < 1 << 80
+    if acc == 0:
+        return 0
+    constant, k = end_constant(3 * probes * denominator)
+    top = abs(acc).bit_length() - 1
+    significand = abs(acc) >> (top - 15) if top >= 15 else abs(acc) << (15 - top)
+    value = significand * constant * Fraction(2) ** (top + k - 78)
+    return round_half(-value if acc < 0 else value)
+
+
+def codes64(codes, srgb_flag):
+    return [srgb_linear(v) if srgb_flag and c < 3 else v / 255 for c, v in enumerate(codes)]
+
+
+def decode64(fmt, srgb_flag, bits):
+    """Exact texel values in float64, for finite texels."""
+    if fmt == FMT_RGBA8:
+        return codes64([(bits >> (8 * c)) & 0xFF for c in range(4)], srgb_flag)
+    if fmt == FMT_RGB10A2:
+        return [((bits >> (10 * c)) & 0x3FF) / 1023 for c in range(3)] + [((bits >> 30) & 3) / 3]
+    if fmt == FMT_RG16F:
+        return [half_float(bits & 0xFFFF), half_float((bits >> 16) & 0xFFFF), 0.0, 1.0]
+    if fmt == FMT_RGBA16F:
+        return [half_float((bits >> (16 * c)) & 0xFFFF) for c in range(4)]
+    if fmt == FMT_R32F:
+        return [struct.unpack("<f", struct.pack("<I", bits & 0xFFFFFFFF))[0], 0.0, 0.0, 1.0]
+    raise ValueError(fmt)
+
+
+def decode_bc64(fmt, srgb_flag, block, n):
+    return codes64(bc_texel(fmt, block, n), srgb_flag)
+
+
+def border64(color):
+    return [half_float((color >> (16 * c)) & 0xFFFF) for c in range(4)]
+
+
+class Lane64:
+    """The float64 equations of the accuracy target for one lane."""
+
+    def __init__(self):
+        self.acc = [0.0, 0.0, 0.0, 0.0]
+        self.probes = 1
+
+    def add(self, texels, linear, alpha, beta, level_weight, corner=None):
+        """texels: RGBA lists of float64 values, T00, T10, T01, T11."""
+        if corner is not None:
+            own, col, row = texels[corner ^ 3], texels[corner ^ 2], texels[corner ^ 1]
+            texels = list(texels)
+            texels[corner] = [(own[c] + col[c] + row[c]) / 3 for c in range(4)]
+        if linear:
+            a, b = alpha / 256, beta / 256
+            w = [(1 - a) * (1 - b), a * (1 - b), (1 - a) * b, a * b]
+        else:
+            w = [1.0]
+        for c in range(4):
+            self.acc[c] += sum(w[k] * texels[k][c] for k in range(len(w))) * (level_weight / 256)
+
+    def result(self):
+        return [a / self.probes for a in self.acc]
+
+
+def half_float(half):
+    value = half_value(half)
+    if value.nan:
+        return math.nan
+    if value.inf:
+        return math.inf * value.inf
+    return float(value.x)
+
+
+def within_bound(half, f, unorm8):
+    """The accuracy target: one code for UNORM8 channels in [0, 1], 2 ULP for the others."""
+    h = half_float(half)
+    if unorm8 and 0 <= f <= 1:
+        return abs(h - f) <= 1 / 255
+    ulp = 2.0 ** (max(math.floor(math.log2(abs(f))), -14) - 10) if f != 0 else 2.0**-24
+    return abs(h - f) <= 2 * ulp

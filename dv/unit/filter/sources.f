@@ -1,11 +1,12 @@
 rtl/abt_pkg.sv
-rtl/units/abt_filter_fp_pkg.sv
+rtl/units/abt_filter_pkg.sv
 rtl/units/abt_decode_srgb_pkg.sv
 rtl/if/abt_stream_if.sv
 rtl/if/abt_dsc_side_if.sv
 rtl/lib/abt_ram_1r1w.sv
-rtl/units/abt_filter_fmul.sv
-rtl/units/abt_filter_fadd.sv
+rtl/units/abt_filter_tap.sv
+rtl/units/abt_filter_sum.sv
+rtl/units/abt_filter_round.sv
 rtl/units/abt_decode.sv
 rtl/units/abt_filter.sv
 rtl/chk/abt_decode_chk.sv

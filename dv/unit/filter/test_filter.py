@@ -1,4 +1,5 @@
 """Decode and filter bench: random passes against the model of the sampling arithmetic."""
+import math
 import random
 
 import cocotb
@@ -81,10 +82,11 @@ def random_single(rng, special):
     if rng.random() < 0.05:
         return rng.randrange(2) << 31 | rng.randrange(1 << 23)
     if special and rng.random() < 0.4:
-        # Near the ends of the FP32 range, where results flush or overflow
-        exponent = rng.choice([rng.randrange(1, 24), rng.randrange(232, 255)])
+        # Around 2^16, where R32F turns into infinity, and below 2^-50, where it is flushed
+        exponent = rng.choice([rng.randrange(140, 146), rng.randrange(70, 80), rng.randrange(232, 255)])
         return (rng.randrange(2) << 31) | (exponent << 23) | rng.randrange(1 << 23)
-    exponent = rng.randrange(100, 150)
+    # Small values lose product bits below the accumulator LSB
+    exponent = rng.randrange(60, 143)
     return (rng.randrange(2) << 31) | (exponent << 23) | rng.randrange(1 << 23)
 
 
@@ -101,11 +103,12 @@ def random_texel_bits(rng, fmt, special):
 class Quad:
     """One quad as passes, with the expected result computed lane by lane."""
 
-    def __init__(self, rng, serial, borders, kind, bad_borders=frozenset()):
+    def __init__(self, rng, serial, borders, kind, bad_borders=frozenset(), directed=None):
         self.rng = rng
         self.bad_borders = bad_borders
         self.uses_border = False
         self.border_error = None
+        self.bound_errors = []
         self.passes = []
         self.id = {"slot": serial % 32, "beat": serial % 8, "warp_id": rng.randrange(64),
                    "lane_mask": rng.randrange(16), "desc_index": rng.randrange(1 << 16)}
@@ -120,6 +123,13 @@ class Quad:
         srgb_formats = (model.FMT_RGBA8, model.FMT_BC1, model.FMT_BC2, model.FMT_BC3)
         self.srgb = int(self.format in srgb_formats and rng.random() < 0.4)
         self.special = kind == "special"
+        self.directed = directed or {}
+        self.texel_bits = list(self.directed.get("texel_bits", []))
+        self.fractions = self.directed.get("fractions")
+        if directed:
+            self.format = directed["format"]
+            self.srgb = 0
+            self.id["lane_mask"] = 0xF
         if kind == "null":
             self.build_null()
         else:
@@ -142,18 +152,18 @@ class Quad:
                          "data": 0}
 
     def place_texel(self, p, texel_index):
-        """Fills one texel reference and its bank row, and returns its FP32 RGBA."""
+        """Fills one texel reference and its bank row, and returns its channel values and float64 values."""
         rng = self.rng
         ref = {"valid": 1, "line": rng.randrange(4), "bank": rng.randrange(8), "word": rng.randrange(2),
                "half": rng.randrange(2)}
         if self.format == model.FMT_RGBA16F:
             ref["half"] = 0
-        if rng.random() < 0.1 and self.kind != "cube":
+        if rng.random() < 0.1 and self.kind != "cube" and not self.directed:
             ref["border"] = 1
         p["texel"][texel_index] = ref
         if self.format >= model.FMT_BC1:
             return self.place_block(p, texel_index, ref)
-        bits = random_texel_bits(rng, self.format, self.special)
+        bits = self.texel_bits.pop(0) if self.texel_bits else random_texel_bits(rng, self.format, self.special)
         row = p["raw"][texel_index]
         offset = 64 * ref["word"] + (32 * ref["half"] if self.format != model.FMT_RGBA16F else 0)
         width = 64 if self.format == model.FMT_RGBA16F else 32
@@ -161,10 +171,13 @@ class Quad:
         row |= bits << offset
         p["raw"][texel_index] = row
         if ref.get("border"):
-            self.uses_border = True
-            border = self.borders[self.samp_entry]
-            return [model.half_to_single((border >> (16 * c)) & 0xFFFF) for c in range(4)]
-        return model.decode(self.format, self.srgb, bits)
+            return self.border_texel()
+        return model.decode(self.format, self.srgb, bits), model.decode64(self.format, self.srgb, bits)
+
+    def border_texel(self):
+        self.uses_border = True
+        border = self.borders[self.samp_entry]
+        return model.border_values(border, self.format, self.srgb), model.border64(border)
 
     def place_block(self, p, texel_index, ref):
         rng = self.rng
@@ -178,10 +191,22 @@ class Quad:
             block = rng.getrandbits(128)
             p["raw"][texel_index] = block
         if ref.get("border"):
-            self.uses_border = True
-            border = self.borders[self.samp_entry]
-            return [model.half_to_single((border >> (16 * c)) & 0xFFFF) for c in range(4)]
-        return model.decode_bc(self.format, self.srgb, block, ref["block_texel"])
+            return self.border_texel()
+        return (model.decode_bc(self.format, self.srgb, block, ref["block_texel"]),
+                model.decode_bc64(self.format, self.srgb, block, ref["block_texel"]))
+
+    def check_bound(self, halves, floats, exact):
+        """The float64 bound on every channel that the specification says it covers."""
+        for channel, (half, f) in enumerate(zip(halves, floats)):
+            if exact.nan[channel] or exact.pos_inf[channel] or exact.neg_inf[channel]:
+                continue
+            if not math.isfinite(f) or abs(f) > 65504:
+                continue
+            if self.srgb and channel < 3 and exact.negative[channel]:
+                continue
+            unorm8 = model.denominators(self.format, self.srgb)[channel] == 255
+            if not model.within_bound(half, f, unorm8):
+                self.bound_errors.append((self.format, self.srgb, channel, hex(half), f))
 
     def build(self):
         rng = self.rng
@@ -198,10 +223,13 @@ class Quad:
                 "blend": int(kind in ("trilinear", "special", "cube") and rng.random() < 0.6),
                 "frac": rng.randrange(1, 256),
             })
+            if self.directed:
+                lanes[-1].update(self.directed["lane"])
         active_lanes = [l for l in lanes if l["active"]]
         quad_probes = max([l["probes"] for l in active_lanes], default=1)
         two_levels = any(l["blend"] for l in active_lanes)
-        values = [[] for _ in range(LANES)]
+        lanes_exact = [model.Lane() for _ in range(LANES)]
+        lanes_float = [model.Lane64() for _ in range(LANES)]
         status = STATUS_OK
         xlate = 0
         fault_va = 0
@@ -227,17 +255,24 @@ class Quad:
                     beta = rng.randrange(256) if info["linear"] else 0
                     if info["linear"] and rng.random() < 0.15:
                         alpha = 0
+                    if self.fractions:
+                        alpha, beta = self.fractions[(probe - 1, coarse)]
                     p["weight"][lane] = {"active": 1, "linear": info["linear"], "alpha": alpha, "beta": beta,
                                          "coarse": coarse, "blend": info["blend"], "level_frac": info["frac"],
                                          "probes": info["probes"]}
                     taps = 4 if info["linear"] else 1
-                    texels = [self.place_texel(p, lane * 4 + j) for j in range(taps)]
+                    placed = [self.place_texel(p, lane * 4 + j) for j in range(taps)]
+                    texels = [values for values, _ in placed]
+                    floats = [values for _, values in placed]
+                    corner = None
                     if info["linear"] and kind == "cube" and rng.random() < 0.5:
-                        tap = rng.randrange(4)
-                        p["texel"][lane * 4 + tap]["corner"] = 1
-                        texels[tap] = model.corner(texels[tap ^ 3], texels[tap ^ 2], texels[tap ^ 1])
-                    value = model.bilinear(texels, alpha, beta) if info["linear"] else texels[0]
-                    values[lane].append(value)
+                        corner = rng.randrange(4)
+                        p["texel"][lane * 4 + corner]["corner"] = 1
+                    level = 256
+                    if info["blend"]:
+                        level = info["frac"] if coarse else 256 - info["frac"]
+                    lanes_exact[lane].add(texels, info["linear"], alpha, beta, level, corner)
+                    lanes_float[lane].add(floats, info["linear"], alpha, beta, level, corner)
                 self.passes.append(p)
         self.passes[-1]["last_pass"] = 1
         if xlate:
@@ -249,17 +284,16 @@ class Quad:
             record = int(status == STATUS_DATA_ERROR and not upstream_data)
             self.border_error = (record, self.desc_entry, self.samp_entry, pack(QUAD_ID, self.id))
         data = 0
+        denominators = model.denominators(self.format, self.srgb)
         for lane, info in enumerate(lanes):
             if not info["active"] or status != STATUS_OK:
                 continue
-            probes = []
-            step = 2 if info["blend"] else 1
-            for index in range(0, len(values[lane]), step):
-                coarse_value = values[lane][index + 1] if info["blend"] else None
-                probes.append((values[lane][index], coarse_value, info["frac"]))
-            halves = model.lane_result(probes)
+            lanes_exact[lane].probes = info["probes"]
+            lanes_float[lane].probes = info["probes"]
+            halves = lanes_exact[lane].result(denominators)
             for channel, half in enumerate(halves):
                 data |= half << (16 * (4 * lane + channel))
+            self.check_bound(halves, lanes_float[lane].result(), lanes_exact[lane])
         self.expected = {"id": pack(QUAD_ID, self.id), "status": status, "xlate_fault": xlate,
                          "fault_va": fault_va, "data": data}
 
@@ -284,7 +318,7 @@ async def load_borders(dut, borders):
     dut.border_valid.value = 0
 
 
-async def run(dut, seed, kinds, count, stall, bad_borders=frozenset()):
+async def run(dut, seed, kinds, count, stall, bad_borders=frozenset(), directed=None):
     rng = random.Random(seed)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await reset(dut)
@@ -293,7 +327,12 @@ async def run(dut, seed, kinds, count, stall, bad_borders=frozenset()):
     for entry in bad_borders:
         word = dut.u_filter.u_border_ram.mem[entry]
         word.value = int(word.value) ^ (1 << rng.randrange(65))
-    quads = [Quad(rng, serial, borders, rng.choice(kinds), bad_borders) for serial in range(count)]
+    if directed:
+        quads = [Quad(rng, serial, borders, "directed", directed=case) for serial, case in enumerate(directed)]
+    else:
+        quads = [Quad(rng, serial, borders, rng.choice(kinds), bad_borders) for serial in range(count)]
+    bound_errors = [error for quad in quads for error in quad.bound_errors]
+    assert not bound_errors, f"model outside the float64 bound: {bound_errors[:5]}"
     passes = [p for quad in quads for p in quad.passes]
     expected_unpins = [(q.desc_entry, q.samp_entry) for q in quads]
 
@@ -393,3 +432,69 @@ async def cube_corners(dut):
 async def border_parity(dut):
     """Flipped bits in the border copy turn the quads that use them into DATA_ERROR."""
     await run(dut, 707, ["bilinear", "errors", "null"], 300, 0.2, frozenset(range(0, 64, 3)))
+
+
+# Design review DR-19: both break a rounded weight, and float64 gives the expected codes
+DR19_TRILINEAR = {
+    "format": model.FMT_RGBA16F,
+    "lane": {"active": True, "linear": 1, "probes": 1, "blend": 1, "frac": 1},
+    "fractions": {(0, 0): (37, 201), (0, 1): (1, 1)},
+    "texel_bits": [0x3400_3400_3400_3400] * 16
+    + [0x7400_7400_7400_7400 if j == 3 else 0x3400_3400_3400_3400 for _ in range(4) for j in range(4)],
+    "expect": [0x3404] * 4,
+}
+DR19_CANCEL = {
+    "format": model.FMT_R32F,
+    "lane": {"active": True, "linear": 1, "probes": 1, "blend": 0, "frac": 1},
+    "fractions": {(0, 0): (128, 0)},
+    "texel_bits": [0x3F80_0000, 0xBF7F_F7F0] * 8,
+    "expect": [0x0408, 0x0000, 0x0000, 0x3C00],
+}
+
+
+@cocotb.test()
+async def review_rounded_weights(dut):
+    """An FP16 texel of weight 2^-24 beside 0.25, and R32F cancellation at alpha one half."""
+    cases = [DR19_TRILINEAR, DR19_CANCEL]
+    rng = random.Random(808)
+    for case in cases:
+        quad = Quad(rng, 0, [0] * ENTRIES, "directed", directed=case)
+        for lane in range(LANES):
+            got = [(quad.expected["data"] >> (16 * (4 * lane + c))) & 0xFFFF for c in range(4)]
+            assert got == case["expect"], f"model gives {[hex(x) for x in got]}"
+    await run(dut, 808, [], 0, 0.0, directed=cases * 4)
+
+
+@cocotb.test()
+async def pass_per_clock(dut):
+    """Single-pass quads sent on every cycle leave one per cycle, and the depth is logged."""
+    rng = random.Random(909)
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await reset(dut)
+    borders = [sum(random_half(rng, False) << (16 * c) for c in range(4)) for _ in range(ENTRIES)]
+    await load_borders(dut, borders)
+    quads = [Quad(rng, serial, borders, "bilinear") for serial in range(64)]
+    quads = [quad for quad in quads if len(quad.passes) == 1]
+    dut.out_ready.value = 1
+    sent_at = []
+    received = []
+    cycle = 0
+    index = 0
+    while len(received) < len(quads):
+        await RisingEdge(dut.clk)
+        cycle += 1
+        dut.in_valid.value = int(index < len(quads))
+        if index < len(quads):
+            dut.in_data.value = pack_pass(quads[index].passes[0])
+        await ReadOnly()
+        if index < len(quads) and dut.in_ready.value == 1:
+            sent_at.append(cycle)
+            index += 1
+        if dut.out_valid.value == 1:
+            received.append((cycle, unpack_result(int(dut.out_data.value))))
+        assert cycle < 1000, "results stopped"
+    assert sent_at == list(range(sent_at[0], sent_at[0] + len(quads))), "input stalled"
+    cycles = [at for at, _ in received]
+    assert cycles == list(range(cycles[0], cycles[0] + len(quads))), "results not one per cycle"
+    assert [got for _, got in received] == [quad.expected for quad in quads], "results differ"
+    dut._log.info(f"decode and filter: {cycles[0] - sent_at[0]} cycles from input to result")
