@@ -1,15 +1,15 @@
 // ASAP7 one-port RAM built from a grid of fakeram7 macros
 module abt_macro_1p #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              enable,
     input  logic              write,
     input  logic [ADDR_W-1:0] addr,
-    input  logic [WIDTH-1:0]  wdata,
-    output logic [WIDTH-1:0]  rdata
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
   // Macro shape: 64 x 256 for shallow arrays, 256 x 256 otherwise
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 256;

@@ -1,16 +1,16 @@
 // ASAP7 one-read one-write RAM built from a grid of fakeregfile macros
 module abt_macro_1r1w #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              read,
     input  logic [ADDR_W-1:0] raddr,
-    output logic [WIDTH-1:0]  rdata,
+    output logic [ WIDTH-1:0] rdata,
     input  logic              write,
     input  logic [ADDR_W-1:0] waddr,
-    input  logic [WIDTH-1:0]  wdata
+    input  logic [ WIDTH-1:0] wdata
 );
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
   localparam int unsigned MACRO_WIDTH = 64;
@@ -28,10 +28,10 @@ module abt_macro_1r1w #(
   assign wide_wdata = (COLUMNS * MACRO_WIDTH)'(wdata);
 
   if (ROWS > 1) begin : g_rows
-    assign read_row = raddr[ADDR_W-1-:ROW_W];
+    assign read_row  = raddr[ADDR_W-1-:ROW_W];
     assign write_row = waddr[ADDR_W-1-:ROW_W];
   end else begin : g_row
-    assign read_row = '0;
+    assign read_row  = '0;
     assign write_row = '0;
   end
 

@@ -59,7 +59,7 @@ module abt_cube
   logic                                                  take_direct;
   logic                                                  direct_valid;
   logic                                                  exit_valid;
-  quad_face_t                                            band            [DIFF_READY];
+  quad_face_t [ DIFF_READY-1:0]                          band;
   logic       [DELAY_PTR_W-1:0]                          delay_write_ptr;
   quad_face_t                                            delay_out;
   logic       [ DIFF_READY-1:0]                          from_diff;
@@ -151,7 +151,7 @@ module abt_cube
   assign diff_b[DIFF_RY] = clean(in_quad.req.lane[0].r);
 
   for (genvar index = 0; index < DIFFS; index++) begin : g_diff
-    abt_cube_fadd u_sub (
+    abt_fp32_add u_sub (
         .clk(clk),
         .enable(advance),
         .subtract(1'b1),

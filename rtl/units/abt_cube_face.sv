@@ -247,7 +247,7 @@ module abt_cube_face
   logic [FP32_W-1:0] s13_ratio_s;
   logic [FP32_W-1:0] s13_ratio_t;
 
-  abt_cube_fmul u_ratio_s (
+  abt_fp32_mul u_ratio_s (
       .clk(clk),
       .enable(enable),
       .a(sc_delay[RECIP_READY-2]),
@@ -255,7 +255,7 @@ module abt_cube_face
       .product(ratio_s)
   );
 
-  abt_cube_fmul u_ratio_t (
+  abt_fp32_mul u_ratio_t (
       .clk(clk),
       .enable(enable),
       .a(tc_delay[RECIP_READY-2]),
@@ -276,7 +276,7 @@ module abt_cube_face
   logic [FP32_W-1:0] coord_s_delay[DONE-COORD_READY+1];
   logic [FP32_W-1:0] coord_t_delay[DONE-COORD_READY+1];
 
-  abt_cube_fadd u_sum_s (
+  abt_fp32_add u_sum_s (
       .clk(clk),
       .enable(enable),
       .subtract(1'b0),
@@ -285,7 +285,7 @@ module abt_cube_face
       .sum(sum_s)
   );
 
-  abt_cube_fadd u_sum_t (
+  abt_fp32_add u_sum_t (
       .clk(clk),
       .enable(enable),
       .subtract(1'b0),
@@ -322,7 +322,7 @@ module abt_cube_face
   assign exit_zero_deriv = flags_delay[DONE-2].zero_deriv;
 
   for (genvar term = 0; term < TERMS; term++) begin : g_term
-    abt_cube_fmul u_product (
+    abt_fp32_mul u_product (
         .clk(clk),
         .enable(enable),
         .a(term_ratio[term]),
@@ -330,7 +330,7 @@ module abt_cube_face
         .product(term_product[term])
     );
 
-    abt_cube_fadd u_numerator (
+    abt_fp32_add u_numerator (
         .clk(clk),
         .enable(enable),
         .subtract(1'b1),
@@ -339,7 +339,7 @@ module abt_cube_face
         .sum(term_numerator[term])
     );
 
-    abt_cube_fmul u_scale (
+    abt_fp32_mul u_scale (
         .clk(clk),
         .enable(enable),
         .a(recip_delay[NUMERATOR_READY-RECIP_READY-1]),

@@ -66,7 +66,7 @@ module abt_cube_recip
   logic [FP32_W-1:0] step1;
   logic [FP32_W-1:0] step1_q;
 
-  abt_cube_fmul u_product0 (
+  abt_fp32_mul u_product0 (
       .clk(clk),
       .enable(enable),
       .a(mantissa),
@@ -74,7 +74,7 @@ module abt_cube_recip
       .product(product0)
   );
 
-  abt_cube_fmul u_step1 (
+  abt_fp32_mul u_step1 (
       .clk(clk),
       .enable(enable),
       .a(seed_delay[SEED_DELAY-1]),
@@ -93,7 +93,7 @@ module abt_cube_recip
   /* verilator lint_on UNUSEDSIGNAL */
   logic [FP32_W-2:0] step2_q;
 
-  abt_cube_fmul u_product1 (
+  abt_fp32_mul u_product1 (
       .clk(clk),
       .enable(enable),
       .a(x_delay[X_DELAY-1]),
@@ -101,7 +101,7 @@ module abt_cube_recip
       .product(product1)
   );
 
-  abt_cube_fmul u_step2 (
+  abt_fp32_mul u_step2 (
       .clk(clk),
       .enable(enable),
       .a(step_delay[STEP_DELAY-1]),

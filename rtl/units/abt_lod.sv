@@ -28,7 +28,7 @@ module abt_lod
   logic                     advance;
   logic                     skid_ready;
   logic       [ STAGES-1:0] stage_valid;
-  carry_t                   carry       [STAGES];
+  carry_t     [ STAGES-1:0] carry;
   logic       [  LANES-1:0] lane_active;
   lane_lod_t  [  LANES-1:0] lane_result;
   logic       [PROBE_W-1:0] max_probes;

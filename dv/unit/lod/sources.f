@@ -4,9 +4,9 @@ rtl/units/abt_cube_tables_pkg.sv
 rtl/if/abt_stream_if.sv
 rtl/lib/abt_skid.sv
 rtl/lib/abt_ram_1r1w.sv
-rtl/units/abt_cube_fadd.sv
+rtl/lib/abt_fp32_add.sv
+rtl/lib/abt_fp32_mul.sv
 rtl/units/abt_cube_layer.sv
-rtl/units/abt_cube_fmul.sv
 rtl/units/abt_cube_recip.sv
 rtl/units/abt_cube_face.sv
 rtl/units/abt_cube.sv

@@ -1,7 +1,7 @@
 // FP32 multiply, round to nearest even, denormals flushed on input and output.
 // One register stage inside after the mantissa product, normalize and round after it.
 // A result below the normal range after rounding is flushed to signed zero.
-module abt_cube_fmul
+module abt_fp32_mul
   import abt_pkg::*;
 (
     input  logic              clk,

@@ -1,7 +1,7 @@
 // FP32 add or subtract, round to nearest even, denormals flushed on input and output.
 // Two register stages inside (align, then add), normalize and round after the second.
 // A NaN result is the canonical quiet NaN.
-module abt_cube_fadd
+module abt_fp32_add
   import abt_pkg::*;
 (
     input  logic              clk,
