@@ -1,0 +1,47 @@
+# OpenROAD flow configuration for Abbeyleix-TMU on ASAP7
+# SYNTH_TOP picks the block or one unit; a unit with interface ports is read
+# through its flat-port wrapper in syn/flat.
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ABT_ROOT := $(abspath $(SYN_DIR)/..)
+
+# Sources come from the working tree unless SYNTH_SRC names another copy of it
+export SYNTH_TOP ?= abt_tmu
+export SYNTH_SRC ?= $(ABT_ROOT)
+SYNTH_WRAPPER := $(wildcard $(SYN_DIR)/flat/$(SYNTH_TOP)_flat.sv)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(if $(SYNTH_WRAPPER),$(SYNTH_TOP)_flat,$(SYNTH_TOP))
+export DESIGN_NICKNAME = $(SYNTH_TOP)
+
+export VERILOG_FILES = $(addprefix $(SYNTH_SRC)/,$(shell cat $(SYNTH_SRC)/rtl/abt_tmu.f)) \
+  $(SYNTH_SRC)/rtl/lib/abt_macro_1p.sv \
+  $(SYNTH_SRC)/rtl/lib/abt_macro_1r1w.sv \
+  $(SYNTH_WRAPPER)
+export VERILOG_DEFINES = -D ABT_ASAP7_MACROS
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+# Resource sharing is left out because its SAT search did not finish on the
+# filter within 40 minutes
+export SYNTH_ARGS ?= -noabc -noshare
+export ADDER_MAP_FILE :=
+export SYNTH_MEMORY_MAX_BITS ?= 4096
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind abt_macro_1p and abt_macro_1r1w
+ABT_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(ABT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ABT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.5
+export MACRO_PLACE_HALO = 2 2
