@@ -3,41 +3,34 @@ module abt_dsc_chk
   import abt_pkg::*;
   import abt_dsc_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              in_valid,
-    input logic                              in_ready,
-    input logic                              out_valid,
-    input logic                              out_ready,
-    input quad_dsc_t                         out_data,
-    input logic                              fault_valid,
-    input logic                              fault_ready,
-    input fault_rec_t                        fault_data,
-    input logic                              ar_valid,
-    input logic                              ar_ready,
-    input logic       [   AXI_ID_W-1:0]      ar_id,
-    input logic       [ AXI_ADDR_W-1:0]      ar_addr,
-    input logic       [            7:0]      ar_len,
-    input logic                              unpin_valid,
-    input logic       [DSC_ENTRY_W-1:0]      unpin_desc_entry,
-    input logic       [DSC_ENTRY_W-1:0]      unpin_samp_entry,
-    input logic       [DSC_ENTRIES-1:0][8:0] desc_pins,
-    input logic       [DSC_ENTRIES-1:0][8:0] samp_pins,
-    input logic       [DSC_ENTRIES-1:0]      desc_pin_up,
-    input logic       [DSC_ENTRIES-1:0]      samp_pin_up,
-    input logic                              desc_start,
-    input logic                              samp_start,
-    input logic       [DSC_ENTRIES-1:0]      desc_filling,
-    input logic       [DSC_ENTRIES-1:0]      samp_filling,
-    input logic       [DSC_ENTRIES-1:0]      desc_valid,
-    input logic       [DSC_ENTRIES-1:0]      samp_valid,
-    input logic       [DSC_ENTRY_W-1:0]      desc_victim,
-    input logic       [DSC_ENTRY_W-1:0]      samp_victim,
-    input logic                              look_go,
-    input logic                              ram_write_desc,
-    input logic                              ram_write_samp,
-    input logic                              border_fault_push,
-    input logic                              border_fault_ready
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        in_valid,
+    input logic                        in_ready,
+    input logic                        out_valid,
+    input logic                        out_ready,
+    input quad_dsc_t                   out_data,
+    input logic                        fault_valid,
+    input logic                        fault_ready,
+    input fault_rec_t                  fault_data,
+    input logic                        ar_valid,
+    input logic                        ar_ready,
+    input logic       [  AXI_ID_W-1:0] ar_id,
+    input logic       [AXI_ADDR_W-1:0] ar_addr,
+    input logic       [           7:0] ar_len,
+    input logic                        desc_start,
+    input logic                        samp_start,
+    input logic                        desc_victim_found,
+    input logic                        samp_victim_found,
+    input logic                        inval_go,
+    input logic                        inval_wait,
+    input logic                        inval_done,
+    input logic                        fetch_busy,
+    input logic                        look_go,
+    input logic                        ram_write_desc,
+    input logic                        ram_write_samp,
+    input logic                        border_fault_push,
+    input logic                        border_fault_ready
 );
 
   // Outputs hold while stalled
@@ -84,33 +77,22 @@ module abt_dsc_chk
   a_border_room :
   assert property (@(posedge clk) disable iff (!rst_n) border_fault_push |-> border_fault_ready);
 
-  // Pins never wrap and only pinned entries are released
-  a_unpin_desc :
+  // Fetches start only into a victim, and never while the invalidate waits
+  a_start_desc :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_start |-> desc_victim_found);
+  a_start_samp :
+  assert property (@(posedge clk) disable iff (!rst_n) samp_start |-> samp_victim_found);
+  a_inval_no_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unpin_valid |-> (desc_pins[unpin_desc_entry] != '0));
-  a_unpin_samp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      unpin_valid |-> (samp_pins[unpin_samp_entry] != '0));
-  a_pin_desc_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) (desc_pin_up != '0) |-> (desc_pins[$clog2(
-      desc_pin_up
-  )] != '1));
-  a_pin_samp_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) (samp_pin_up != '0) |-> (samp_pins[$clog2(
-      samp_pin_up
-  )] != '1));
+      (inval_go || inval_wait) |-> !(desc_start || samp_start));
+  a_inval_done :
+  assert property (@(posedge clk) disable iff (!rst_n) inval_done |-> ($past(
+      inval_wait
+  ) && !$past(
+      fetch_busy
+  )));
 
-  // A victim is never pinned, and fills never collide with lookups
-  a_victim_desc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_start |-> (desc_pins[desc_victim] == '0 && !desc_filling[desc_victim]));
-  a_victim_samp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      samp_start |-> (samp_pins[samp_victim] == '0 && !samp_filling[samp_victim]));
-  a_filling_desc :
-  assert property (@(posedge clk) disable iff (!rst_n) (desc_filling & desc_valid) == '0);
-  a_filling_samp :
-  assert property (@(posedge clk) disable iff (!rst_n) (samp_filling & samp_valid) == '0);
+  // Fills never collide with lookups
   a_fill_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(look_go && (ram_write_desc || ram_write_samp)));
@@ -135,24 +117,17 @@ bind abt_dsc abt_dsc_chk u_chk (
     .ar_id(axi.ar_id),
     .ar_addr(axi.ar_addr),
     .ar_len(axi.ar_len),
-    .unpin_valid(side.unpin_valid),
-    .unpin_desc_entry(side.unpin_desc_entry),
-    .unpin_samp_entry(side.unpin_samp_entry),
-    .desc_pins(desc_pins),
-    .samp_pins(samp_pins),
-    .desc_pin_up(desc_pin_up),
-    .samp_pin_up(samp_pin_up),
     .desc_start(desc_start),
     .samp_start(samp_start),
-    .desc_filling(desc_filling),
-    .samp_filling(samp_filling),
-    .desc_valid(desc_valid),
-    .samp_valid(samp_valid),
-    .desc_victim(desc_victim),
-    .samp_victim(samp_victim),
+    .desc_victim_found(desc_victim_found),
+    .samp_victim_found(samp_victim_found),
+    .inval_go(ctrl.desc_inval_go),
+    .inval_wait(inval_wait),
+    .inval_done(inval_done),
+    .fetch_busy(fetch_busy),
     .look_go(look_go),
     .ram_write_desc(ram_write_desc),
     .ram_write_samp(ram_write_samp),
-    .border_fault_push(border_fault_push),
-    .border_fault_ready(border_fault_ready)
+    .border_fault_push(side.border_error_valid && side.border_error_record),
+    .border_fault_ready(u_faults.border_fault_ready)
 );

@@ -1,7 +1,8 @@
 // Fetch slots of the descriptor cache. Up to DSC_FETCHES descriptor and as many
-// sampler fetches are in flight at once, each with its own read ID. Returned
-// blocks wait in a small queue for the fill sequencer, which finishes one entry
-// at a time, so the entries of different fetches fill in the order of return.
+// sampler fetches are in flight at once, each with its own read ID. A returned
+// block is checked as it arrives and waits, reduced to the fields that are
+// kept, in a queue for the fill sequencer, so entries fill in the order of
+// return. A failed prefetch leaves its entry invalid instead of failed.
 module abt_dsc_fetch
   import abt_pkg::*;
   import abt_dsc_pkg::*;
@@ -9,16 +10,18 @@ module abt_dsc_fetch
     input  logic                                         clk,
     input  logic                                         rst_n,
     input  logic                                         desc_start,
+    input  logic                                         desc_start_prefetch,
     input  logic                [       DSC_ENTRY_W-1:0] desc_start_entry,
     input  logic                [PA_W-1:SAMP_BYTES_LOG2] desc_start_pa,
     input  logic                                         samp_start,
+    input  logic                                         samp_start_prefetch,
     input  logic                [       DSC_ENTRY_W-1:0] samp_start_entry,
     input  logic                [PA_W-1:SAMP_BYTES_LOG2] samp_start_pa,
     output logic                                         desc_free,
     output logic                                         samp_free,
+    output logic                                         busy,
            abt_axi_rd_if.client                          axi,
     input  logic                                         write_allowed,
-    input  logic                                         inval,
     output logic                                         done,
     output logic                                         fill_samp,
     output logic                [       DSC_ENTRY_W-1:0] fill_entry,
@@ -44,7 +47,7 @@ module abt_dsc_fetch
   logic [POOLS-1:0][DSC_FETCHES-1:0] slot_busy;
   logic [POOLS-1:0][DSC_FETCHES-1:0] slot_issue;
   logic [POOLS-1:0][DSC_FETCHES-1:0] slot_wait;
-  logic [POOLS-1:0][DSC_FETCHES-1:0] slot_discard;
+  logic [POOLS-1:0][DSC_FETCHES-1:0] slot_prefetch;
   logic [POOLS-1:0][DSC_FETCHES-1:0][DSC_ENTRY_W-1:0] slot_entry;
   logic [POOLS-1:0][DSC_FETCHES-1:0][PA_W-1:SAMP_BYTES_LOG2] slot_pa;
   logic [FETCH_W-1:0] desc_slot;
@@ -62,6 +65,10 @@ module abt_dsc_fetch
   logic [FETCH_W-1:0] r_slot;
   logic [DESC_BYTES_LOG2:SAMP_BYTES_LOG2] r_part;
   logic r_take;
+  desc_t r_desc;
+  samp_t r_samp_data;
+  desc_word_t r_desc_word;
+  samp_fill_t r_samp_fill;
   fetch_beat_t r_beat;
   logic beat_valid;
   logic beat_ready;
@@ -69,8 +76,6 @@ module abt_dsc_fetch
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the checker reads it, to prove that no returned block is dropped
   logic beat_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   // The slot tables bound the queue, so its count is not needed
   logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -89,9 +94,48 @@ module abt_dsc_fetch
     return index;
   endfunction
 
+  // Validation reads only the fields it checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic desc_ok(input desc_t desc);
+    logic [DIM_W:0] width;
+    logic [DIM_W:0] height;
+    logic [DIM_W:0] larger;
+    logic ok;
+    width = {1'b0, desc.width_m1} + (DIM_W + 1)'(1);
+    height = {1'b0, desc.height_m1} + (DIM_W + 1)'(1);
+    larger = (width > height) ? width : height;
+    ok = desc.valid && (desc.reserved == '0);
+    ok = ok && (desc.format <= 4'(FMT_BC5));
+    if (desc.srgb) begin
+      ok = ok && (desc.format == 4'(FMT_RGBA8) || desc.format == 4'(FMT_BC1)
+                  || desc.format == 4'(FMT_BC2) || desc.format == 4'(FMT_BC3));
+    end
+    ok = ok && (desc.view != 2'd3);
+    ok = ok && (desc.base[LINE_OFS_W-1:0] == '0);
+    ok = ok && ((larger >> desc.levels_m1) != '0);
+    if (desc.view == 2'(VIEW_2D)) begin
+      ok = ok && (desc.layers_m1 == '0);
+    end
+    if (desc.view == 2'(VIEW_CUBE)) begin
+      ok = ok && (desc.width_m1 == desc.height_m1) && (desc.layers_m1 == LAYER_W'(5));
+    end
+    return ok;
+  endfunction
+
+  function automatic logic samp_ok(input samp_t samp);
+    logic ok;
+    ok = samp.valid && (samp.reserved == '0);
+    ok = ok && (samp.mip_mode != 2'd3);
+    ok = ok && (samp.max_aniso != '0) && (samp.max_aniso <= 5'(MAX_ANISO));
+    ok = ok && (samp.min_lod <= samp.max_lod);
+    return ok;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Free slots
   assign desc_free = !(&slot_busy[POOL_DESC]);
   assign samp_free = !(&slot_busy[POOL_SAMP]);
+  assign busy = |slot_busy;
   assign desc_slot = first_slot(~slot_busy[POOL_DESC]);
   assign samp_slot = first_slot(~slot_busy[POOL_SAMP]);
 
@@ -123,19 +167,44 @@ module abt_dsc_fetch
 
   // Returned blocks: the ID names the slot, the slot's address names the part of the block
   assign r_ours = (axi.r_id & ~ID_FREE_BITS) == ARID_DESC_FIRST;
-  assign r_samp = axi.r_id[3];
+  assign r_samp = axi.r_id[FETCH_W];
   assign r_slot = axi.r_id[FETCH_W-1:0];
   assign r_part = slot_pa[r_samp][r_slot][DESC_BYTES_LOG2:SAMP_BYTES_LOG2];
   assign r_take = axi.r_valid && r_ours && slot_wait[r_samp][r_slot];
+  assign r_desc = desc_t'(axi.r_data[DESC_BITS*r_part[DESC_BYTES_LOG2]+:DESC_BITS]);
+  assign r_samp_data = samp_t'(axi.r_data[SAMP_BITS*r_part+:SAMP_BITS]);
+
+  always_comb begin
+    r_desc_word.base_line = r_desc.base[VA_W-1:LINE_OFS_W];
+    r_desc_word.format = format_e'(r_desc.format);
+    r_desc_word.srgb = r_desc.srgb;
+    r_desc_word.view = view_e'(r_desc.view);
+    r_desc_word.width_m1 = r_desc.width_m1;
+    r_desc_word.height_m1 = r_desc.height_m1;
+    r_desc_word.layers_m1 = r_desc.layers_m1;
+    r_desc_word.levels_m1 = r_desc.levels_m1;
+    r_samp_fill.border = r_samp_data.border;
+    r_samp_fill.state.mag_linear = r_samp_data.mag_linear;
+    r_samp_fill.state.min_linear = r_samp_data.min_linear;
+    r_samp_fill.state.mip_mode = mip_mode_e'(r_samp_data.mip_mode);
+    r_samp_fill.state.address_u = addr_mode_e'(r_samp_data.address_u);
+    r_samp_fill.state.address_v = addr_mode_e'(r_samp_data.address_v);
+    r_samp_fill.state.max_aniso = r_samp_data.max_aniso;
+    r_samp_fill.state.lod_bias = r_samp_data.lod_bias;
+    r_samp_fill.state.min_lod = r_samp_data.min_lod;
+    r_samp_fill.state.max_lod = r_samp_data.max_lod;
+  end
 
   always_comb begin
     r_beat.samp = r_samp;
     r_beat.slot = r_slot;
     r_beat.good = (axi.r_resp == RESP_OKAY) || (axi.r_resp == RESP_EXOKAY);
     if (r_samp) begin
-      r_beat.data = DESC_BITS'(axi.r_data[SAMP_BITS*r_part+:SAMP_BITS]);
+      r_beat.valid = samp_ok(r_samp_data);
+      r_beat.data  = FILL_DATA_W'(r_samp_fill);
     end else begin
-      r_beat.data = axi.r_data[DESC_BITS*r_part[DESC_BYTES_LOG2]+:DESC_BITS];
+      r_beat.valid = desc_ok(r_desc);
+      r_beat.data  = FILL_DATA_W'(r_desc_word);
     end
   end
 
@@ -154,13 +223,12 @@ module abt_dsc_fetch
       .count(beat_count)
   );
 
-  // Slot states; an invalidate drops the result of every fetch in flight
+  // Slot states
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_busy <= '0;
+      slot_busy  <= '0;
       slot_issue <= '0;
-      slot_wait <= '0;
-      slot_discard <= '0;
+      slot_wait  <= '0;
     end else begin
       if (ar_load && ar_pick) begin
         slot_issue[ar_pick_samp][ar_pick_slot] <= 1'b0;
@@ -172,18 +240,13 @@ module abt_dsc_fetch
       if (done) begin
         slot_busy[fill_samp][fill_slot] <= 1'b0;
       end
-      if (inval) begin
-        slot_discard <= slot_busy;
-      end
       if (desc_start) begin
-        slot_busy[POOL_DESC][desc_slot] <= 1'b1;
+        slot_busy[POOL_DESC][desc_slot]  <= 1'b1;
         slot_issue[POOL_DESC][desc_slot] <= 1'b1;
-        slot_discard[POOL_DESC][desc_slot] <= 1'b0;
       end
       if (samp_start) begin
-        slot_busy[POOL_SAMP][samp_slot] <= 1'b1;
+        slot_busy[POOL_SAMP][samp_slot]  <= 1'b1;
         slot_issue[POOL_SAMP][samp_slot] <= 1'b1;
-        slot_discard[POOL_SAMP][samp_slot] <= 1'b0;
       end
     end
   end
@@ -192,16 +255,19 @@ module abt_dsc_fetch
     if (desc_start) begin
       slot_entry[POOL_DESC][desc_slot] <= desc_start_entry;
       slot_pa[POOL_DESC][desc_slot] <= desc_start_pa;
+      slot_prefetch[POOL_DESC][desc_slot] <= desc_start_prefetch;
     end
     if (samp_start) begin
       slot_entry[POOL_SAMP][samp_slot] <= samp_start_entry;
       slot_pa[POOL_SAMP][samp_slot] <= samp_start_pa;
+      slot_prefetch[POOL_SAMP][samp_slot] <= samp_start_prefetch;
     end
   end
 
-  // Entry of the block being finished
+  // Entry of the block being finished; a failed prefetch is not kept, so the
+  // quad's own lookup fetches again and makes the record
   assign fill_entry = slot_entry[fill_samp][fill_slot];
-  assign fill_keep  = !slot_discard[fill_samp][fill_slot] && !inval;
+  assign fill_keep  = (fill_result == ENTRY_GOOD) || !slot_prefetch[fill_samp][fill_slot];
 
   abt_dsc_fill u_fill (
       .clk(clk),

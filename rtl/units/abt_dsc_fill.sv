@@ -1,6 +1,6 @@
-// Fill sequencer of the descriptor cache. It takes one returned descriptor or
-// sampler at a time, validates it, builds the level table of a good descriptor
-// and then offers the entry for writing.
+// Fill sequencer of the descriptor cache. It takes one checked descriptor or
+// sampler at a time, builds the level table of a good descriptor and then
+// offers the entry for writing.
 module abt_dsc_fill
   import abt_pkg::*;
   import abt_dsc_pkg::*;
@@ -22,8 +22,6 @@ module abt_dsc_fill
     output logic                           bus_error
 );
 
-  localparam int unsigned SAMP_BITS = 128;
-
   typedef enum logic [1:0] {
     FETCH_IDLE   = 2'd0,
     FETCH_LEVELS = 2'd1,
@@ -32,8 +30,8 @@ module abt_dsc_fill
 
   fetch_e                                         fetch;
   logic                                           beat_taken;
-  desc_t                                          beat_desc;
-  samp_t                                          beat_samp;
+  desc_word_t                                     beat_desc;
+  samp_fill_t                                     beat_samp;
   desc_word_t                                     fill_desc;
   samp_state_t                                    fill_samp_state;
   logic                                           level_start;
@@ -41,50 +39,12 @@ module abt_dsc_fill
   logic        [ MAX_LEVELS-1:0][LEVEL_OFS_W-1:0] level_offset;
   logic        [LEVEL_OFS_W-1:0]                  layer_stride;
 
-  // Validation reads only the fields it checks
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic desc_ok(input desc_t desc);
-    logic [DIM_W:0] width;
-    logic [DIM_W:0] height;
-    logic [DIM_W:0] larger;
-    logic ok;
-    width = {1'b0, desc.width_m1} + (DIM_W + 1)'(1);
-    height = {1'b0, desc.height_m1} + (DIM_W + 1)'(1);
-    larger = (width > height) ? width : height;
-    ok = desc.valid && (desc.reserved == '0);
-    ok = ok && (desc.format <= 4'(FMT_BC5));
-    if (desc.srgb) begin
-      ok = ok && (desc.format == 4'(FMT_RGBA8) || desc.format == 4'(FMT_BC1)
-                  || desc.format == 4'(FMT_BC2) || desc.format == 4'(FMT_BC3));
-    end
-    ok = ok && (desc.view != 2'd3);
-    ok = ok && (desc.base[LINE_OFS_W-1:0] == '0);
-    ok = ok && ((larger >> desc.levels_m1) != '0);
-    if (desc.view == 2'(VIEW_2D)) begin
-      ok = ok && (desc.layers_m1 == '0);
-    end
-    if (desc.view == 2'(VIEW_CUBE)) begin
-      ok = ok && (desc.width_m1 == desc.height_m1) && (desc.layers_m1 == LAYER_W'(5));
-    end
-    return ok;
-  endfunction
-
-  function automatic logic samp_ok(input samp_t samp);
-    logic ok;
-    ok = samp.valid && (samp.reserved == '0);
-    ok = ok && (samp.mip_mode != 2'd3);
-    ok = ok && (samp.max_aniso != '0) && (samp.max_aniso <= 5'(MAX_ANISO));
-    ok = ok && (samp.min_lod <= samp.max_lod);
-    return ok;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Beat checks
   assign beat_ready = (fetch == FETCH_IDLE);
   assign beat_taken = beat_valid && beat_ready;
-  assign beat_desc = desc_t'(beat.data);
-  assign beat_samp = samp_t'(beat.data[SAMP_BITS-1:0]);
-  assign level_start = beat_taken && !beat.samp && beat.good && desc_ok(beat_desc);
+  assign beat_desc = desc_word_t'(beat.data[$bits(desc_word_t)-1:0]);
+  assign beat_samp = samp_fill_t'(beat.data[$bits(samp_fill_t)-1:0]);
+  assign level_start = beat_taken && !beat.samp && beat.good && beat.valid;
   assign bus_error = beat_taken && !beat.good;
   assign done = (fetch == FETCH_WRITE) && write_allowed;
 
@@ -117,30 +77,13 @@ module abt_dsc_fill
     if (beat_taken) begin
       fill_samp <= beat.samp;
       fill_slot <= beat.slot;
-      fill_desc.base_line <= beat_desc.base[VA_W-1:LINE_OFS_W];
-      fill_desc.format <= format_e'(beat_desc.format);
-      fill_desc.srgb <= beat_desc.srgb;
-      fill_desc.view <= view_e'(beat_desc.view);
-      fill_desc.width_m1 <= beat_desc.width_m1;
-      fill_desc.height_m1 <= beat_desc.height_m1;
-      fill_desc.layers_m1 <= beat_desc.layers_m1;
-      fill_desc.levels_m1 <= beat_desc.levels_m1;
-      fill_samp_state.mag_linear <= beat_samp.mag_linear;
-      fill_samp_state.min_linear <= beat_samp.min_linear;
-      fill_samp_state.mip_mode <= mip_mode_e'(beat_samp.mip_mode);
-      fill_samp_state.address_u <= addr_mode_e'(beat_samp.address_u);
-      fill_samp_state.address_v <= addr_mode_e'(beat_samp.address_v);
-      fill_samp_state.max_aniso <= beat_samp.max_aniso;
-      fill_samp_state.lod_bias <= beat_samp.lod_bias;
-      fill_samp_state.min_lod <= beat_samp.min_lod;
-      fill_samp_state.max_lod <= beat_samp.max_lod;
+      fill_desc <= beat_desc;
+      fill_samp_state <= beat_samp.state;
       fill_border <= beat_samp.border;
       if (!beat.good) begin
         fill_result <= ENTRY_BUS;
-      end else if (beat.samp) begin
-        fill_result <= samp_ok(beat_samp) ? ENTRY_GOOD : ENTRY_INVALID;
       end else begin
-        fill_result <= level_start ? ENTRY_GOOD : ENTRY_INVALID;
+        fill_result <= beat.valid ? ENTRY_GOOD : ENTRY_INVALID;
       end
     end
   end
@@ -149,7 +92,7 @@ module abt_dsc_fill
       .clk(clk),
       .rst_n(rst_n),
       .start(level_start),
-      .format(format_e'(beat_desc.format)),
+      .format(beat_desc.format),
       .width_m1(beat_desc.width_m1),
       .height_m1(beat_desc.height_m1),
       .levels_m1(beat_desc.levels_m1),

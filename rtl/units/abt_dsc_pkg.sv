@@ -1,4 +1,4 @@
-// Entry states and payload words of the descriptor and sampler cache
+// Entry states, payload words and fetch sizes of the descriptor and sampler cache
 package abt_dsc_pkg;
   import abt_pkg::*;
 
@@ -34,21 +34,47 @@ package abt_dsc_pkg;
   localparam int unsigned SAMP_BYTES_LOG2 = 4;
   localparam int unsigned BLOCK_LOG2 = 6;
 
-  // Fetches in flight per cache and their read IDs, first ID plus fetch number
-  localparam int unsigned DSC_FETCHES = 4;
+  // Fetches in flight per cache and their read IDs, first ID plus fetch number;
+  // the sampler IDs follow the descriptor IDs
+  localparam int unsigned DSC_FETCHES = 16;
   localparam int unsigned FETCH_W = $clog2(DSC_FETCHES);
   localparam logic [AXI_ID_W-1:0] ARID_DESC_FIRST = ARID_DESC;
   localparam logic [AXI_ID_W-1:0] ARID_SAMP_FIRST = ARID_SAMP;
 
-  // Quads held at the input so that their fetches can start early
+  // Quads held at the input, and prefetch hints held per cache
   localparam int unsigned DSC_LOOKAHEAD = 3;
+  localparam int unsigned HINT_DEPTH = 4;
 
-  // Returned block, reduced to the descriptor or sampler it carries
+  // Pin counts: 9 bits cover every quad that can be in flight, and each count is
+  // kept as the low data bits and the 8 check bits of the shared (72,64) code
+  localparam int unsigned PIN_W = 9;
+  localparam int unsigned PIN_CHECK_W = 8;
+  localparam int unsigned PIN_CODE_W = PIN_W + PIN_CHECK_W;
+  localparam int unsigned HOLDERS_W = PIN_W + 1;
+
+  // Sampler fields a fill needs: the travelling state and the border colour
   typedef struct packed {
-    logic               samp;
-    logic [FETCH_W-1:0] slot;
-    logic               good;
-    logic [255:0]       data;
+    logic [63:0] border;
+    samp_state_t state;
+  } samp_fill_t;
+
+  localparam int unsigned FILL_DATA_W = ($bits(
+      samp_fill_t
+  ) > $bits(
+      desc_word_t
+  )) ? $bits(
+      samp_fill_t
+  ) : $bits(
+      desc_word_t
+  );
+
+  // Returned block, already checked and reduced to the fields that are kept
+  typedef struct packed {
+    logic                   samp;
+    logic [FETCH_W-1:0]     slot;
+    logic                   good;
+    logic                   valid;
+    logic [FILL_DATA_W-1:0] data;
   } fetch_beat_t;
 
 endpackage

@@ -36,10 +36,14 @@ module abt_dsc_tb
     input  logic [              PA_W-1:0] samp_base,
     input  logic [        SAMP_INDEX_W:0] samp_count,
     input  logic                          desc_inval_go,
+    output logic                          desc_inval_done,
+    input  logic                          pf_valid,
+    input  logic [      DESC_INDEX_W-1:0] pf_desc_index,
+    input  logic [      SAMP_INDEX_W-1:0] pf_samp_index,
     output logic                          fault_valid,
     input  logic                          fault_ready,
     output logic [$bits(fault_rec_t)-1:0] fault_data,
-    output logic [      ERR_COUNTERS-1:0] err_event
+    output logic [$bits(err_count_t)-1:0] err_event
 );
   abt_stream_if #(
       .payload_t(quad_req_t)
@@ -68,6 +72,10 @@ module abt_dsc_tb
       .rst_n(rst_n)
   );
   abt_ctrl_if ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_prefetch_if prefetch (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -112,12 +120,17 @@ module abt_dsc_tb
   assign ctrl.texel_inval_go = 1'b0;
   assign ctrl.desc_inval_go = desc_inval_go;
   assign ctrl.tlb_inval_req = 1'b0;
+  assign desc_inval_done = ctrl.desc_inval_done;
+  assign prefetch.valid = pf_valid;
+  assign prefetch.desc_index = pf_desc_index;
+  assign prefetch.samp_index = pf_samp_index;
 
   abt_dsc u_dsc (
       .clk(clk),
       .rst_n(rst_n),
       .quad_in(quad_in),
       .quad_out(quad_out),
+      .prefetch(prefetch),
       .axi(axi),
       .side(side),
       .ctrl(ctrl),

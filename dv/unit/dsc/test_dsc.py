@@ -1,20 +1,30 @@
-"""Descriptor cache bench: lookups, fetches, validation, level tables and fault records."""
+"""Descriptor cache bench: lookups, fetches, prefetches, validation, level tables, fault records, the invalidate
+and metadata errors."""
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 DESC_BASE = 0x12_3456_0000
 SAMP_BASE = 0x08_0000_4000
 STATUS_OK, STATUS_DESC_ERROR = 0, 1
 FAULT_DESC_INDEX, FAULT_DESC_INVALID, FAULT_DESC_BUS, FAULT_SAMP_INDEX, FAULT_SAMP_INVALID = range(5)
-DESC_FETCHES = 4
+DESC_FETCHES = 16
 DESC_ARIDS = {0xC0 + k for k in range(DESC_FETCHES)}
-SAMP_ARIDS = {0xC8 + k for k in range(DESC_FETCHES)}
+SAMP_ARIDS = {0xD0 + k for k in range(DESC_FETCHES)}
+EVENT_W = 5
+CNT_DESC_PARITY, CNT_BUS_ERROR, CNT_DESC_ERROR, CNT_META_ERROR = 5, 8, 10, 13
+TAG_W = {"desc": 16, "samp": 12}
+PIN_CODE_W = 17
+
+
+def event_count(word, counter):
+    return (word >> (EVENT_W * counter)) & ((1 << EVENT_W) - 1)
 LANE_REQ_W = 10 * 32
 ID_W = 5 + 3 + 6 + 4 + 16
 REQ_W = ID_W + 4 + 16 + 12 + 1 + 3 + 4 * LANE_REQ_W
+FAULT_FIELDS = [3, ID_W, 3, 1, 4, 48]
 
 
 def fields_to_int(fields):
@@ -214,14 +224,25 @@ def pack_request(quad):
 
 
 async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit, flips=False, border_errors=False,
-              inval_at=None, latency=(2, 20), bad_share=12, inval_every=None, stats=None):
+              inval_at=None, latency=(2, 20), bad_share=12, inval_every=None, stats=None, hints=None,
+              stray_hints=0.0, meta_flips=None, rewrite_at=None, quads_at=None, cycles=None):
+    """Runs count quads through the cache and checks every result and record against the tables.
+
+    hints: prefetch hints run up to this many quads ahead of the quad offered at the input.
+    stray_hints: share of cycles with a hint for random indices, some out of range, whose quads never come.
+    meta_flips: "tag" flips tag, valid and parity bits; "pin" puts single and double errors into pin words.
+    rewrite_at: at this quad, hints start fetches, the tables are rewritten and the cache is invalidated
+    while those fetches are in flight; later quads must see the new tables.
+    """
     rng = random.Random(seed)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     tables = Tables(rng, desc_count, samp_count, bad_share)
+    new_tables = None
     stats = {} if stats is None else stats
-    stats.update(desc_peak=0, samp_peak=0, overtakes=0, invalidates=0)
+    stats.update(desc_peak=0, samp_peak=0, overtakes=0, invalidates=0, hints=0, meta_flips=0, double_flips=0,
+                 parity_events=0, meta_events=0, bus_events=0)
     for name in ("in_valid", "out_ready", "ar_ready", "r_valid", "unpin_valid", "desc_inval_go", "fault_ready",
-                 "border_error_valid", "border_error_record"):
+                 "border_error_valid", "border_error_record", "pf_valid"):
         getattr(dut, name).value = 0
     dut.desc_base.value = DESC_BASE
     dut.samp_base.value = SAMP_BASE
@@ -232,36 +253,67 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
 
-    quads = []
-    for serial in range(count):
+    quads = quads_at(rng) if quads_at else []
+    for serial in range(count - len(quads)):
         quads.append({"slot": serial % 32, "beat": serial % 8, "warp": rng.randrange(64),
                       "mask": rng.choice([0, 1, 15, 15, 15, 7]), "op": rng.choice([0, 1, 2, 3] * 10 + [7]),
                       "desc": rng.randrange(index_range[0]), "samp": rng.randrange(index_range[1]),
                       "null": rng.random() < 0.05, "status": 0, "lanes": rng.getrandbits(4 * LANE_REQ_W)})
         if quads[-1]["null"]:
             quads[-1]["status"] = rng.choice([0, 3])
+    count = len(quads)
     expected = [expected_output(tables, q, desc_count, samp_count) for q in quads]
+    if rewrite_at is not None:
+        new_tables = Tables(random.Random(seed + 1), desc_count, samp_count, bad_share)
+        new_tables.bad_blocks = tables.bad_blocks
+        expected[rewrite_at:] = [expected_output(new_tables, q, desc_count, samp_count) for q in quads[rewrite_at:]]
     outstanding = []
     borders = {}
     fetches = []
     border_records = []
     results = []
     faults = []
-    state = {"done": False}
+    state = {"done": False, "pause": False, "sent": 0, "tables": tables, "pending": []}
+
+    async def invalidate_when_quiet(before_go=None):
+        """Acts as the registers do: issue stops, the block drains, go, and issue waits for done."""
+        state["pause"] = True
+        while len(results) < state["sent"] or outstanding:
+            await RisingEdge(dut.clk)
+        if before_go:
+            await before_go()
+        dut.desc_inval_go.value = 1
+        await RisingEdge(dut.clk)
+        dut.desc_inval_go.value = 0
+        stats["invalidates"] += 1
+        for _ in range(3000):
+            await ReadOnly()
+            if dut.desc_inval_done.value == 1:
+                break
+            await RisingEdge(dut.clk)
+        else:
+            raise AssertionError("descriptor invalidate never answered done")
+        assert not state["pending"], f"done with {len(state['pending'])} fetches in flight"
+        await RisingEdge(dut.clk)
+        state["pause"] = False
 
     async def drive():
         index = 0
         while index < len(quads):
             await RisingEdge(dut.clk)
-            if index == inval_at:
-                # Invalidate once the cache is quiet, as the registers do
+            if state["pause"]:
                 dut.in_valid.value = 0
-                while len(results) < index or outstanding:
-                    await RisingEdge(dut.clk)
-                dut.desc_inval_go.value = 1
+                continue
+            if index == inval_at and not stats["invalidates"]:
+                dut.in_valid.value = 0
+                cocotb.start_soon(invalidate_when_quiet())
                 await RisingEdge(dut.clk)
-                dut.desc_inval_go.value = 0
-                inval_at_done.append(len(fetches))
+                continue
+            if index == rewrite_at and not stats["invalidates"]:
+                dut.in_valid.value = 0
+                cocotb.start_soon(invalidate_when_quiet(rewrite))
+                await RisingEdge(dut.clk)
+                continue
             send = rng.random() < 0.8
             dut.in_valid.value = int(send)
             if send:
@@ -269,12 +321,57 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
             await ReadOnly()
             if send and dut.in_ready.value == 1:
                 index += 1
+                state["sent"] = index
         await RisingEdge(dut.clk)
         dut.in_valid.value = 0
 
+    async def rewrite():
+        """Starts fetches of the old tables, then rewrites the tables under them."""
+        state["rewriting"] = True
+        targets = [(rng.randrange(desc_count), rng.randrange(samp_count)) for _ in range(24)]
+        for desc, samp in targets:
+            dut.pf_valid.value = 1
+            dut.pf_desc_index.value = desc
+            dut.pf_samp_index.value = samp
+            await RisingEdge(dut.clk)
+        dut.pf_valid.value = 0
+        for _ in range(8):
+            await RisingEdge(dut.clk)
+        stats["rewrite_in_flight"] = len(state["pending"])
+        state["tables"] = new_tables
+        state["rewriting"] = False
+
+    async def hinter():
+        """Sends one hint per quad with work, in order and up to hints quads ahead of the input, as the front end
+        does for the beats it accepts, and stray hints for beats whose quads never come."""
+        ahead = 0
+        while not state["done"]:
+            await RisingEdge(dut.clk)
+            if state.get("rewriting"):
+                continue
+            dut.pf_valid.value = 0
+            if stray_hints and rng.random() < stray_hints:
+                dut.pf_valid.value = 1
+                dut.pf_desc_index.value = rng.randrange(min(index_range[0] + 8, 1 << 16))
+                dut.pf_samp_index.value = rng.randrange(min(index_range[1] + 8, 1 << 12))
+                stats["hints"] += 1
+                continue
+            if hints is None or rng.random() > 0.7:
+                continue
+            ahead = max(ahead, state["sent"])
+            while ahead < len(quads) and (not quads[ahead]["mask"] or quads[ahead]["null"]):
+                ahead += 1
+            if ahead < min(len(quads), state["sent"] + hints + 1):
+                dut.pf_valid.value = 1
+                dut.pf_desc_index.value = quads[ahead]["desc"]
+                dut.pf_samp_index.value = quads[ahead]["samp"]
+                stats["hints"] += 1
+                ahead += 1
+
     async def memory():
-        """Returns fetches of different IDs in any order once their latency has passed."""
-        pending = []
+        """Returns fetches of different IDs in any order once their latency has passed. A block is read when
+        its AR is accepted, so a rewrite after that is not seen by the fetch."""
+        pending = state["pending"]
         while not state["done"]:
             await RisingEdge(dut.clk)
             dut.ar_ready.value = int(rng.random() < 0.7)
@@ -288,26 +385,33 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
                 if item is not pending[0]:
                     stats["overtakes"] += 1
                 pending.remove(item)
-                _, arid, address = item
+                _, arid, address, data, bad = item
                 dut.r_valid.value = 1
                 dut.r_id.value = arid
-                dut.r_data.value = tables.block(address)
-                dut.r_resp.value = 2 if address >> 6 in tables.bad_blocks else 0
+                dut.r_data.value = data
+                dut.r_resp.value = 2 if bad else 0
                 dut.r_last.value = 1
             for item in pending:
                 item[0] -= 1
             await ReadOnly()
             if dut.ar_valid.value == 1 and dut.ar_ready.value == 1:
                 arid = int(dut.ar_id.value)
+                address = int(dut.ar_addr.value)
                 assert int(dut.ar_len.value) == 0
                 assert arid in DESC_ARIDS | SAMP_ARIDS, f"AR id {arid:#x} outside the descriptor client's IDs"
                 assert all(item[1] != arid for item in pending), f"AR id {arid:#x} reused while outstanding"
-                fetches.append(int(dut.ar_addr.value))
-                pending.append([rng.randrange(*latency), arid, int(dut.ar_addr.value)])
+                fetches.append(address)
+                current = state["tables"]
+                pending.append([rng.randrange(*latency), arid, address, current.block(address),
+                                address >> 6 in current.bad_blocks])
                 stats["desc_peak"] = max(stats["desc_peak"], sum(1 for item in pending if item[1] in DESC_ARIDS))
                 stats["samp_peak"] = max(stats["samp_peak"], sum(1 for item in pending if item[1] in SAMP_ARIDS))
             if dut.border_valid.value == 1:
                 borders[int(dut.border_entry.value)] = int(dut.border_color.value)
+            word = int(dut.err_event.value)
+            stats["parity_events"] += event_count(word, CNT_DESC_PARITY)
+            stats["meta_events"] += event_count(word, CNT_META_ERROR)
+            stats["bus_events"] += event_count(word, CNT_BUS_ERROR)
 
     async def unpinner():
         while not state["done"]:
@@ -316,7 +420,10 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
             dut.unpin_valid.value = int(bool(release))
             dut.border_error_valid.value = 0
             if release:
-                desc_entry, samp_entry, quad_id, desc_index, real = outstanding.pop(0)
+                desc_entry, samp_entry, quad_id, border, real = outstanding.pop(0)
+                # A pinned entry is never refilled, so its border colour is still the quad's
+                if real:
+                    assert borders.get(samp_entry) == border, f"sampler entry {samp_entry} replaced while pinned"
                 dut.unpin_desc_entry.value = desc_entry
                 dut.unpin_samp_entry.value = samp_entry
                 # The filter reports a bad border colour in the cycle it unpins the quad
@@ -328,17 +435,18 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
                     dut.border_error_samp_entry.value = samp_entry
                     dut.border_error_id.value = quad_id
                     if record:
-                        border_records.append([7, quad_id, 4, 0, 0, 0, desc_index])
+                        border_records.append([7, quad_id, 4, 0, 0, 0])
 
     parity_events = []
 
     async def upsets():
         """Flips one stored bit now and then; every hit on it must refetch and still be right."""
         rams = [(dut.u_dsc.u_desc_ram, 92), (dut.u_dsc.u_level_ram, 417), (dut.u_dsc.u_samp_ram, 54)]
+        meta = dut.u_dsc.u_meta
         flipped = set()
         while not state["done"]:
             await RisingEdge(dut.clk)
-            if int(dut.err_event.value) >> 5 & 1:
+            if event_count(int(dut.err_event.value), CNT_DESC_PARITY):
                 parity_events.append(1)
             # Parity sees one flip per word, so every word is hit at most once
             if flips and rng.random() < 0.02:
@@ -348,25 +456,51 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
                     ram, width = rams[which]
                     word = ram.mem[entry]
                     word.value = int(word.value) ^ (1 << rng.randrange(width))
+            if meta_flips and not state.get("quiet") and rng.random() < 0.03:
+                # Flip after the edge, so that the flops hold their new values
+                await Timer(1, unit="ns")
+                kind = rng.choice(["desc", "samp"])
+                if meta_flips == "tag":
+                    entry = rng.randrange(64)
+                    part = rng.choice(["tag", "tag", "valid", "parity"])
+                    if part == "tag":
+                        handle = getattr(meta, f"{kind}_tag_q")[entry]
+                        handle.value = int(handle.value) ^ (1 << rng.randrange(TAG_W[kind]))
+                    else:
+                        handle = getattr(meta, f"{kind}_{part}_q")
+                        handle.value = int(handle.value) ^ (1 << entry)
+                    stats["meta_flips"] += 1
+                elif outstanding:
+                    # Errors go into counts that are in use
+                    desc_entry, samp_entry = outstanding[rng.randrange(len(outstanding))][:2]
+                    entry = desc_entry if kind == "desc" else samp_entry
+                    lost = int(getattr(meta, f"{kind}_lost").value) >> entry & 1
+                    handle = getattr(meta, f"{kind}_pin_q")[entry]
+                    bits = rng.sample(range(PIN_CODE_W), 2 if rng.random() < 0.5 and not lost else 1)
+                    # One write with every flipped bit, because a read does not see a write of the same step
+                    handle.value = int(handle.value) ^ sum(1 << bit for bit in bits)
+                    stats["meta_flips"] += 1
+                    stats["double_flips"] += len(bits) == 2
+
+    inval_done_seen = []
 
     async def invalidator():
-        """Invalidates with fetches in flight; the tables do not change, so no result may change."""
+        """Invalidates every so often while fetches, prefetches among them, are in flight."""
         while not state["done"]:
             for _ in range(rng.randrange(inval_every // 2, inval_every * 2)):
                 await RisingEdge(dut.clk)
-            dut.desc_inval_go.value = 1
-            stats["invalidates"] += 1
-            await RisingEdge(dut.clk)
-            dut.desc_inval_go.value = 0
+            if not state["done"] and not state["pause"]:
+                await invalidate_when_quiet()
+                inval_done_seen.append(1)
 
-    inval_at_done = []
     if inval_every:
         cocotb.start_soon(invalidator())
     cocotb.start_soon(drive())
     cocotb.start_soon(memory())
     cocotb.start_soon(unpinner())
     cocotb.start_soon(upsets())
-    for _ in range(count * 60 + 5000):
+    cocotb.start_soon(hinter())
+    for _ in range(cycles or count * 60 + 5000):
         await RisingEdge(dut.clk)
         ready = rng.random() < 0.8
         fault_ready = rng.random() < 0.7
@@ -374,7 +508,7 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
         dut.fault_ready.value = int(fault_ready)
         await ReadOnly()
         if dut.fault_valid.value == 1 and fault_ready:
-            faults.append(split(int(dut.fault_data.value), [3, ID_W, 3, 1, 4, 48, 16]))
+            faults.append(split(int(dut.fault_data.value), FAULT_FIELDS))
         if dut.out_valid.value == 1 and ready:
             word = int(dut.out_data.value)
             req, desc_entry, samp_entry, tex, samp = split(word, [REQ_W, 6, 6,
@@ -391,17 +525,25 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
             assert tex == want_tex, f"quad {serial} texture {tex:#x} want {want_tex:#x}"
             assert samp == want_samp, f"quad {serial} sampler {samp:#x} want {want_samp:#x}"
             # Every quad holds its entries until the filter lets go, entry 0 for a quad without any
+            border = None
             if not null:
-                sampler, _ = tables.samps[quad["samp"]]
-                assert borders.get(samp_entry) == sampler["border"], f"quad {serial} border colour"
+                source = new_tables if rewrite_at is not None and serial >= rewrite_at else tables
+                sampler, _ = source.samps[quad["samp"]]
+                border = sampler["border"]
+                assert borders.get(samp_entry) == border, f"quad {serial} border colour"
             else:
                 assert (desc_entry, samp_entry) == (0, 0), f"quad {serial} entries of a null quad"
-            outstanding.append((desc_entry, samp_entry, pack_request(quad) >> (REQ_W - ID_W), quad["desc"], not null))
+            outstanding.append((desc_entry, samp_entry, pack_request(quad) >> (REQ_W - ID_W), border, not null))
             results.append(word)
         if len(results) == count and len(faults) == sum(1 for e in expected if e[4]) + len(border_records) \
-                and not outstanding:
+                and not outstanding and not state["pause"]:
             break
+    # No more flips, and the last ones are counted before the end
+    state["quiet"] = True
+    for _ in range(4):
+        await RisingEdge(dut.clk)
     state["done"] = True
+    await RisingEdge(dut.clk)
     good = sum(1 for e in expected if e[4] is None and not e[1])
     dut._log.info(f"{good} quads with entries, {len(faults)} fault records, {len(fetches)} fetches, "
                   f"{len(parity_events)} parity refetches, {stats}")
@@ -411,14 +553,16 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
     want_faults = [(serial, e[4]) for serial, e in enumerate(expected) if e[4]]
     assert [f for f in faults if f[0] == 7] == border_records, "border fault records differ"
     faults = [f for f in faults if f[0] != 7]
-    assert len(faults) == len(want_faults)
+    assert len(faults) == len(want_faults), f"{len(faults)} records, want {len(want_faults)}"
     for (serial, (kind, address)), got in zip(want_faults, faults):
         quad = quads[serial]
         quad_id = pack_request(quad) >> (REQ_W - ID_W)
-        assert got == [kind, quad_id, STATUS_DESC_ERROR, 0, 0, address, quad["desc"]], \
+        assert got == [kind, quad_id, STATUS_DESC_ERROR, 0, 0, address], \
             f"fault of quad {serial}: {got} want kind {kind} address {address:#x}"
-    if inval_at is not None:
-        assert inval_at_done, "invalidate never issued"
+    if inval_at is not None or rewrite_at is not None:
+        assert stats["invalidates"], "invalidate never issued"
+    # Once no quad holds a pin, no count is left unreadable
+    assert int(dut.u_dsc.u_meta.desc_lost.value) == 0 and int(dut.u_dsc.u_meta.samp_lost.value) == 0
     return fetches
 
 
@@ -460,23 +604,76 @@ async def overlapped_fetches(dut):
     """Long latency and many cold indices: several descriptor and sampler fetches are in flight and return out of
     order, and every quad still sees its own entries in order."""
     stats = {}
-    await run(dut, 66, 500, 200, 120, (200, 120), 30, latency=(60, 160), bad_share=1000, stats=stats)
+    await run(dut, 66, 500, 200, 120, (200, 120), 30, latency=(60, 160), bad_share=1000, stats=stats, hints=6)
     assert stats["desc_peak"] > 1 and stats["samp_peak"] > 1, stats
     assert stats["overtakes"] > 0, stats
 
 
 @cocotb.test()
 async def lookahead_errors(dut):
-    """Failed and rejected fetches started for quads behind the waiting one are reported with the quad that
-    uses them."""
+    """Failed and rejected fetches started by hints for quads behind the waiting one are reported with the quad
+    that uses them."""
     stats = {}
-    await run(dut, 77, 500, 120, 80, (130, 88), 30, latency=(40, 120), bad_share=3, stats=stats)
+    await run(dut, 77, 500, 120, 80, (130, 88), 30, latency=(40, 120), bad_share=3, stats=stats, hints=6)
     assert stats["desc_peak"] > 1 and stats["samp_peak"] > 1, stats
 
 
 @cocotb.test()
 async def invalidate_during_fetches(dut):
-    """Invalidates that arrive while fetches are in flight drop their results; the quads fetch again."""
+    """Invalidates while fetches for hints and quads are in flight: done waits for them, their data is dropped,
+    and the quads fetch again."""
     stats = {}
-    await run(dut, 88, 500, 60, 40, (60, 40), 20, latency=(30, 90), inval_every=400, stats=stats)
-    assert stats["invalidates"] > 5 and stats["desc_peak"] > 1, stats
+    await run(dut, 88, 500, 60, 40, (60, 40), 20, latency=(30, 90), inval_every=800, stats=stats, hints=12,
+              stray_hints=0.02)
+    assert stats["invalidates"] > 3 and stats["desc_peak"] > 1, stats
+
+
+@cocotb.test()
+async def prefetch_ahead(dut):
+    """Hints run well ahead of the quads with a long latency: up to 16 fetches of each kind are in flight, failed
+    prefetches make no record, and each failing index is recorded once per quad that uses it. Every quad of a
+    failed prefetch fetches again at the lookup, so this run is slow."""
+    stats = {}
+    fetches = await run(dut, 99, 400, 200, 150, (200, 150), 30, latency=(150, 260), bad_share=10, stats=stats,
+                        hints=40, stray_hints=0.01, cycles=400 * 200)
+    assert stats["desc_peak"] > 4 and stats["samp_peak"] > 4, stats
+    assert stats["bus_events"] > 0, stats
+    dut._log.info(f"{len(fetches)} fetches for {stats['hints']} hints")
+
+
+@cocotb.test()
+async def prefetch_masked_and_failed(dut):
+    """Stray hints for indices whose quads never come, many of them failing or out of range: no record and no
+    entry comes of them, and the quads that do come still see exactly their own records."""
+    stats = {}
+    await run(dut, 101, 400, 60, 50, (64, 54), 20, latency=(20, 80), bad_share=2, stats=stats, stray_hints=0.6)
+    assert stats["hints"] > 100, stats
+
+
+@cocotb.test()
+async def rewrite_during_prefetch(dut):
+    """Prefetches read the old tables, the tables are rewritten and the cache invalidated while they are in
+    flight; every later quad sees the new tables."""
+    stats = {}
+    await run(dut, 111, 500, 150, 120, (150, 120), 20, latency=(60, 120), stats=stats, rewrite_at=250, hints=8)
+    assert stats.get("rewrite_in_flight", 0) > 0, stats
+
+
+@cocotb.test()
+async def tag_parity(dut):
+    """Tag, valid and parity bits flip at random: a bad entry never hits, results stay right, and every flip
+    counts DESC_PARITY exactly once."""
+    stats = {}
+    await run(dut, 122, 600, 50, 40, (50, 40), 20, stats=stats, meta_flips="tag", hints=6)
+    assert stats["meta_flips"] > 5, stats
+    assert stats["parity_events"] == stats["meta_flips"], stats
+
+
+@cocotb.test()
+async def pin_errors(dut):
+    """Single and double errors in pin counts in use: single errors are repaired silently, every double error
+    counts META_ERROR once and keeps its entry until no quad holds a pin, and results stay right."""
+    stats = {}
+    await run(dut, 133, 800, 120, 100, (120, 100), 40, stats=stats, meta_flips="pin", hints=6)
+    assert stats["double_flips"] > 2, stats
+    assert stats["meta_events"] == stats["double_flips"], stats

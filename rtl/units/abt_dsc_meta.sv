@@ -1,0 +1,489 @@
+// Tags, valid bits, entry states and pin counts of the descriptor and sampler
+// caches, with the tag compares and the victim choice. Each tag and valid bit
+// pair carries even parity, checked on every entry in every cycle. A bad entry
+// never hits, is invalidated and counted, and a fill in flight into it is
+// dropped. Pin counts are SECDED words, decoded and rewritten every cycle, so a
+// single-bit error is repaired at once. An unreadable count keeps its entry
+// until no quad holds a pin, when every count is rewritten as zero. A failed
+// prefetch leaves its entry invalid but hinted, so that later hints for the
+// index start no fetch while lookups still miss and fetch for themselves.
+module abt_dsc_meta
+  import abt_pkg::*;
+  import abt_dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup compare
+    input  logic                            look_valid,
+    input  logic         [DESC_INDEX_W-1:0] look_desc_index,
+    input  logic         [SAMP_INDEX_W-1:0] look_samp_index,
+    output logic                            look_desc_hit,
+    output logic                            look_samp_hit,
+    output logic         [ DSC_ENTRY_W-1:0] look_desc_entry,
+    output logic         [ DSC_ENTRY_W-1:0] look_samp_entry,
+    output entry_state_e                    look_desc_state,
+    output entry_state_e                    look_samp_state,
+    output logic                            look_desc_wait,
+    output logic                            look_samp_wait,
+
+    // Prefetch compare
+    input  logic [DESC_INDEX_W-1:0] hint_desc_index,
+    input  logic [SAMP_INDEX_W-1:0] hint_samp_index,
+    output logic                    hint_desc_known,
+    output logic                    hint_samp_known,
+
+    // Victims and fetch starts
+    output logic [ DSC_ENTRY_W-1:0] desc_victim,
+    output logic [ DSC_ENTRY_W-1:0] samp_victim,
+    output logic                    desc_victim_found,
+    output logic                    samp_victim_found,
+    input  logic                    desc_start,
+    input  logic                    samp_start,
+    input  logic [DESC_INDEX_W-1:0] desc_start_index,
+    input  logic [SAMP_INDEX_W-1:0] samp_start_index,
+
+    // Fills and invalidations
+    input logic                           fill_done,
+    input logic                           fill_samp,
+    input logic         [DSC_ENTRY_W-1:0] fill_entry,
+    input entry_state_e                   fill_result,
+    input logic                           fill_keep,
+    input logic                           drop_desc,
+    input logic         [DSC_ENTRY_W-1:0] drop_desc_entry,
+    input logic                           drop_samp,
+    input logic         [DSC_ENTRY_W-1:0] drop_samp_entry,
+    input logic                           border_drop,
+    input logic         [DSC_ENTRY_W-1:0] border_drop_entry,
+    input logic                           inval_clear,
+
+    // Pins
+    input logic                   pin_valid,
+    input logic [DSC_ENTRY_W-1:0] pin_desc_entry,
+    input logic [DSC_ENTRY_W-1:0] pin_samp_entry,
+    input logic                   unpin_valid,
+    input logic [DSC_ENTRY_W-1:0] unpin_desc_entry,
+    input logic [DSC_ENTRY_W-1:0] unpin_samp_entry,
+    input logic                   flush_valid,
+    input logic [DSC_ENTRY_W-1:0] flush_desc_entry,
+    input logic [DSC_ENTRY_W-1:0] flush_samp_entry,
+
+    // Events
+    output logic [EVENT_W-1:0] parity_events,
+    output logic [EVENT_W-1:0] meta_events
+);
+
+  localparam int unsigned ECC_DATA_W = 64;
+  localparam int unsigned COUNT_SUM_W = $clog2(2 * DSC_ENTRIES + 1);
+
+  // Storage
+  logic [DESC_INDEX_W-1:0] desc_tag_q[DSC_ENTRIES];
+  logic [SAMP_INDEX_W-1:0] samp_tag_q[DSC_ENTRIES];
+  logic [DSC_ENTRIES-1:0] desc_valid_q;
+  logic [DSC_ENTRIES-1:0] samp_valid_q;
+  logic [DSC_ENTRIES-1:0] desc_parity_q;
+  logic [DSC_ENTRIES-1:0] samp_parity_q;
+  logic [PIN_CODE_W-1:0] desc_pin_q[DSC_ENTRIES];
+  logic [PIN_CODE_W-1:0] samp_pin_q[DSC_ENTRIES];
+  entry_state_e desc_state[DSC_ENTRIES];
+  entry_state_e samp_state[DSC_ENTRIES];
+  logic [DSC_ENTRIES-1:0] desc_filling;
+  logic [DSC_ENTRIES-1:0] samp_filling;
+  logic [DSC_ENTRIES-1:0] desc_spoiled;
+  logic [DSC_ENTRIES-1:0] samp_spoiled;
+  logic [DSC_ENTRIES-1:0] desc_hinted;
+  logic [DSC_ENTRIES-1:0] samp_hinted;
+  logic [DSC_ENTRIES-1:0] desc_lost;
+  logic [DSC_ENTRIES-1:0] samp_lost;
+  logic [DSC_ENTRY_W-1:0] desc_rotor;
+  logic [DSC_ENTRY_W-1:0] samp_rotor;
+
+  // Parity check
+  logic [DSC_ENTRIES-1:0] desc_bad;
+  logic [DSC_ENTRIES-1:0] samp_bad;
+  logic [DSC_ENTRIES-1:0] desc_live;
+  logic [DSC_ENTRIES-1:0] samp_live;
+  logic [DSC_ENTRIES-1:0] desc_pending;
+  logic [DSC_ENTRIES-1:0] samp_pending;
+
+  // Compares
+  logic [DSC_ENTRIES-1:0] look_desc_hit_vec;
+  logic [DSC_ENTRIES-1:0] look_samp_hit_vec;
+  logic [DSC_ENTRIES-1:0] look_desc_wait_vec;
+  logic [DSC_ENTRIES-1:0] look_samp_wait_vec;
+  logic [DSC_ENTRIES-1:0] hint_desc_vec;
+  logic [DSC_ENTRIES-1:0] hint_samp_vec;
+
+  // Victims
+  logic [DSC_ENTRIES-1:0] desc_taken;
+  logic [DSC_ENTRIES-1:0] samp_taken;
+  logic [DSC_ENTRIES-1:0] desc_unpinned;
+  logic [DSC_ENTRIES-1:0] samp_unpinned;
+
+  // Valid bits
+  logic [DSC_ENTRIES-1:0] desc_valid_next;
+  logic [DSC_ENTRIES-1:0] samp_valid_next;
+
+  // Pin counts
+  logic pin_q;
+  logic [DSC_ENTRY_W-1:0] pin_desc_q;
+  logic [DSC_ENTRY_W-1:0] pin_samp_q;
+  logic [HOLDERS_W-1:0] holders;
+  logic idle;
+  logic [PIN_W-1:0] desc_count[DSC_ENTRIES];
+  logic [PIN_W-1:0] samp_count[DSC_ENTRIES];
+  logic [PIN_W-1:0] desc_count_next[DSC_ENTRIES];
+  logic [PIN_W-1:0] samp_count_next[DSC_ENTRIES];
+  logic [PIN_CHECK_W-1:0] desc_check_next[DSC_ENTRIES];
+  logic [PIN_CHECK_W-1:0] samp_check_next[DSC_ENTRIES];
+  logic [DSC_ENTRIES-1:0] desc_unreadable;
+  logic [DSC_ENTRIES-1:0] samp_unreadable;
+  logic [DSC_ENTRIES-1:0] desc_newly_lost;
+  logic [DSC_ENTRIES-1:0] samp_newly_lost;
+
+  function automatic logic [DSC_ENTRY_W-1:0] first_set(input logic [DSC_ENTRIES-1:0] vector);
+    logic [DSC_ENTRY_W-1:0] index;
+    index = '0;
+    for (int entry = DSC_ENTRIES - 1; entry >= 0; entry--) begin
+      if (vector[entry]) begin
+        index = DSC_ENTRY_W'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  // Round-robin choice among candidates, starting at the rotor
+  function automatic logic [DSC_ENTRY_W-1:0] pick_from(input logic [DSC_ENTRIES-1:0] vector,
+                                                       input logic [DSC_ENTRY_W-1:0] rotor);
+    logic [DSC_ENTRIES-1:0] rotated;
+    rotated = (vector >> rotor) | (vector << (DSC_ENTRY_W + 1)'(DSC_ENTRIES - int'(rotor)));
+    return first_set(rotated) + rotor;
+  endfunction
+
+  // Adder tree, so that several errors in one cycle are all counted
+  function automatic logic [COUNT_SUM_W-1:0] ones(input logic [DSC_ENTRIES-1:0] vector);
+    logic [ DSC_ENTRIES/2-1:0][1:0] sum2;
+    logic [ DSC_ENTRIES/4-1:0][2:0] sum4;
+    logic [ DSC_ENTRIES/8-1:0][3:0] sum8;
+    logic [DSC_ENTRIES/16-1:0][4:0] sum16;
+    logic [DSC_ENTRIES/32-1:0][5:0] sum32;
+    for (int pair = 0; pair < DSC_ENTRIES / 2; pair++) begin
+      sum2[pair] = 2'(vector[2*pair]) + 2'(vector[2*pair+1]);
+    end
+    for (int pair = 0; pair < DSC_ENTRIES / 4; pair++) begin
+      sum4[pair] = 3'(sum2[2*pair]) + 3'(sum2[2*pair+1]);
+    end
+    for (int pair = 0; pair < DSC_ENTRIES / 8; pair++) begin
+      sum8[pair] = 4'(sum4[2*pair]) + 4'(sum4[2*pair+1]);
+    end
+    for (int pair = 0; pair < DSC_ENTRIES / 16; pair++) begin
+      sum16[pair] = 5'(sum8[2*pair]) + 5'(sum8[2*pair+1]);
+    end
+    for (int pair = 0; pair < DSC_ENTRIES / 32; pair++) begin
+      sum32[pair] = 6'(sum16[2*pair]) + 6'(sum16[2*pair+1]);
+    end
+    return COUNT_SUM_W'(sum32[0]) + COUNT_SUM_W'(sum32[1]);
+  endfunction
+
+  function automatic logic [EVENT_W-1:0] saturate(input logic [COUNT_SUM_W-1:0] count);
+    return (count > COUNT_SUM_W'({EVENT_W{1'b1}})) ? '1 : EVENT_W'(count);
+  endfunction
+
+  // Parity and compares. A bad entry neither hits nor is waited for, and an
+  // entry whose fill was spoiled by bad parity is not waited for either.
+  always_comb begin
+    for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
+      desc_bad[entry] = ^{desc_tag_q[entry], desc_valid_q[entry], desc_parity_q[entry]};
+      samp_bad[entry] = ^{samp_tag_q[entry], samp_valid_q[entry], samp_parity_q[entry]};
+      desc_live[entry] = desc_valid_q[entry] && !desc_bad[entry];
+      samp_live[entry] = samp_valid_q[entry] && !samp_bad[entry];
+      desc_pending[entry] = desc_filling[entry] && !desc_spoiled[entry] && !desc_bad[entry];
+      samp_pending[entry] = samp_filling[entry] && !samp_spoiled[entry] && !samp_bad[entry];
+      look_desc_hit_vec[entry] = desc_live[entry] && (desc_tag_q[entry] == look_desc_index);
+      look_samp_hit_vec[entry] = samp_live[entry] && (samp_tag_q[entry] == look_samp_index);
+      look_desc_wait_vec[entry] = desc_pending[entry] && (desc_tag_q[entry] == look_desc_index);
+      look_samp_wait_vec[entry] = samp_pending[entry] && (samp_tag_q[entry] == look_samp_index);
+      hint_desc_vec[entry] = (desc_live[entry] || desc_pending[entry]
+                              || (desc_hinted[entry] && !desc_bad[entry]))
+                             && (desc_tag_q[entry] == hint_desc_index);
+      hint_samp_vec[entry] = (samp_live[entry] || samp_pending[entry]
+                              || (samp_hinted[entry] && !samp_bad[entry]))
+                             && (samp_tag_q[entry] == hint_samp_index);
+    end
+  end
+
+  assign look_desc_hit   = |look_desc_hit_vec;
+  assign look_samp_hit   = |look_samp_hit_vec;
+  assign look_desc_entry = first_set(look_desc_hit_vec);
+  assign look_samp_entry = first_set(look_samp_hit_vec);
+  assign look_desc_state = desc_state[look_desc_entry];
+  assign look_samp_state = samp_state[look_samp_entry];
+  assign look_desc_wait  = |look_desc_wait_vec;
+  assign look_samp_wait  = |look_samp_wait_vec;
+  assign hint_desc_known = |hint_desc_vec;
+  assign hint_samp_known = |hint_samp_vec;
+
+  // Victims: entries with a zero pin word that are not filling, free ones
+  // first. The entries of the quad in the lookup and of the pin not yet counted
+  // are kept too. A zero word is a readable zero, because every nonzero count
+  // has at least four bits set.
+  always_comb begin
+    desc_taken = '0;
+    samp_taken = '0;
+    if (look_valid) begin
+      desc_taken = look_desc_hit_vec;
+      samp_taken = look_samp_hit_vec;
+    end
+    if (pin_q) begin
+      desc_taken[pin_desc_q] = 1'b1;
+      samp_taken[pin_samp_q] = 1'b1;
+    end
+    for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
+      desc_unpinned[entry] = (desc_pin_q[entry] == '0) && !desc_lost[entry]
+                             && !desc_filling[entry] && !desc_taken[entry];
+      samp_unpinned[entry] = (samp_pin_q[entry] == '0) && !samp_lost[entry]
+                             && !samp_filling[entry] && !samp_taken[entry];
+    end
+  end
+
+  assign desc_victim_found = |desc_unpinned;
+  assign samp_victim_found = |samp_unpinned;
+
+  always_comb begin
+    if (|(desc_unpinned & ~desc_valid_q & ~desc_hinted)) begin
+      desc_victim = first_set(desc_unpinned & ~desc_valid_q & ~desc_hinted);
+    end else begin
+      desc_victim = pick_from(desc_unpinned, desc_rotor);
+    end
+    if (|(samp_unpinned & ~samp_valid_q & ~samp_hinted)) begin
+      samp_victim = first_set(samp_unpinned & ~samp_valid_q & ~samp_hinted);
+    end else begin
+      samp_victim = pick_from(samp_unpinned, samp_rotor);
+    end
+  end
+
+  // Valid bits before fetch starts; bad parity, drops and the invalidate clear
+  always_comb begin
+    desc_valid_next = desc_valid_q;
+    samp_valid_next = samp_valid_q;
+    if (fill_done && !fill_samp) begin
+      desc_valid_next[fill_entry] = fill_keep && !desc_spoiled[fill_entry];
+    end
+    if (fill_done && fill_samp) begin
+      samp_valid_next[fill_entry] = fill_keep && !samp_spoiled[fill_entry];
+    end
+    if (drop_desc) begin
+      desc_valid_next[drop_desc_entry] = 1'b0;
+    end
+    if (drop_samp) begin
+      samp_valid_next[drop_samp_entry] = 1'b0;
+    end
+    if (border_drop) begin
+      samp_valid_next[border_drop_entry] = 1'b0;
+    end
+    if (inval_clear) begin
+      desc_valid_next = '0;
+      samp_valid_next = '0;
+    end
+    desc_valid_next = desc_valid_next & ~desc_bad;
+    samp_valid_next = samp_valid_next & ~samp_bad;
+  end
+
+  // Tags, valid bits and parity. Parity follows a valid change by flipping with
+  // it, so that a tag error already there stays visible; only a bad entry and a
+  // new tag get their parity computed afresh.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_valid_q <= '0;
+      samp_valid_q <= '0;
+      desc_filling <= '0;
+      samp_filling <= '0;
+      desc_spoiled <= '0;
+      samp_spoiled <= '0;
+      desc_hinted  <= '0;
+      samp_hinted  <= '0;
+      desc_rotor   <= '0;
+      samp_rotor   <= '0;
+    end else begin
+      desc_valid_q <= desc_valid_next;
+      samp_valid_q <= samp_valid_next;
+      desc_spoiled <= desc_spoiled | (desc_bad & desc_filling);
+      samp_spoiled <= samp_spoiled | (samp_bad & samp_filling);
+      desc_hinted  <= inval_clear ? '0 : (desc_hinted & ~desc_bad);
+      samp_hinted  <= inval_clear ? '0 : (samp_hinted & ~samp_bad);
+      if (fill_done && !fill_samp) begin
+        desc_filling[fill_entry] <= 1'b0;
+        desc_hinted[fill_entry] <= !fill_keep && !desc_spoiled[fill_entry] && !desc_bad[fill_entry];
+      end
+      if (fill_done && fill_samp) begin
+        samp_filling[fill_entry] <= 1'b0;
+        samp_hinted[fill_entry] <= !fill_keep && !samp_spoiled[fill_entry] && !samp_bad[fill_entry];
+      end
+      if (desc_start) begin
+        desc_valid_q[desc_victim] <= 1'b0;
+        desc_filling[desc_victim] <= 1'b1;
+        desc_spoiled[desc_victim] <= 1'b0;
+        desc_hinted[desc_victim] <= 1'b0;
+        desc_rotor <= desc_victim + DSC_ENTRY_W'(1);
+      end
+      if (samp_start) begin
+        samp_valid_q[samp_victim] <= 1'b0;
+        samp_filling[samp_victim] <= 1'b1;
+        samp_spoiled[samp_victim] <= 1'b0;
+        samp_hinted[samp_victim] <= 1'b0;
+        samp_rotor <= samp_victim + DSC_ENTRY_W'(1);
+      end
+    end
+  end
+
+  // Tags and parity are reset as well, so that no entry reads bad after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
+        desc_tag_q[entry] <= '0;
+        samp_tag_q[entry] <= '0;
+      end
+      desc_parity_q <= '0;
+      samp_parity_q <= '0;
+    end else begin
+      for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
+        if (desc_bad[entry]) begin
+          desc_parity_q[entry] <= ^{desc_tag_q[entry], desc_valid_next[entry]};
+        end else begin
+          desc_parity_q[entry] <= desc_parity_q[entry] ^ desc_valid_q[entry] ^ desc_valid_next[entry];
+        end
+        if (samp_bad[entry]) begin
+          samp_parity_q[entry] <= ^{samp_tag_q[entry], samp_valid_next[entry]};
+        end else begin
+          samp_parity_q[entry] <= samp_parity_q[entry] ^ samp_valid_q[entry] ^ samp_valid_next[entry];
+        end
+      end
+      if (desc_start) begin
+        desc_tag_q[desc_victim] <= desc_start_index;
+        desc_parity_q[desc_victim] <= ^desc_start_index;
+      end
+      if (samp_start) begin
+        samp_tag_q[samp_victim] <= samp_start_index;
+        samp_parity_q[samp_victim] <= ^samp_start_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_done) begin
+      if (fill_samp) begin
+        samp_state[fill_entry] <= fill_result;
+      end else begin
+        desc_state[fill_entry] <= fill_result;
+      end
+    end
+  end
+
+  // Pins: a quad's pin is counted a cycle after its lookup, which keeps the
+  // count update off the lookup path. Holders counts the quads that hold pins,
+  // so that no count needs to be read to know that all are zero.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pin_q   <= 1'b0;
+      holders <= '0;
+    end else begin
+      pin_q   <= pin_valid;
+      holders <= holders + HOLDERS_W'(pin_q) - HOLDERS_W'(unpin_valid) - HOLDERS_W'(flush_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pin_valid) begin
+      pin_desc_q <= pin_desc_entry;
+      pin_samp_q <= pin_samp_entry;
+    end
+  end
+
+  assign idle = (holders == '0) && !pin_q;
+
+  for (genvar entry = 0; entry < DSC_ENTRIES; entry++) begin : g_pin
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the low data bits carry a count, and a single error needs no action
+    logic [            ECC_DATA_W-1:0] desc_data;
+    logic [            ECC_DATA_W-1:0] samp_data;
+    logic                              desc_single;
+    logic                              samp_single;
+    logic [ECC_DATA_W+PIN_CHECK_W-1:0] desc_code;
+    logic [ECC_DATA_W+PIN_CHECK_W-1:0] samp_code;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    abt_secded_dec u_desc_dec (
+        .code({desc_pin_q[entry][PIN_CODE_W-1:PIN_W], ECC_DATA_W'(desc_pin_q[entry][PIN_W-1:0])}),
+        .data(desc_data),
+        .single_error(desc_single),
+        .double_error(desc_unreadable[entry])
+    );
+
+    abt_secded_dec u_samp_dec (
+        .code({samp_pin_q[entry][PIN_CODE_W-1:PIN_W], ECC_DATA_W'(samp_pin_q[entry][PIN_W-1:0])}),
+        .data(samp_data),
+        .single_error(samp_single),
+        .double_error(samp_unreadable[entry])
+    );
+
+    assign desc_count[entry] = desc_data[PIN_W-1:0];
+    assign samp_count[entry] = samp_data[PIN_W-1:0];
+    assign desc_count_next[entry] = desc_count[entry]
+        + PIN_W'(pin_q && (pin_desc_q == DSC_ENTRY_W'(entry)))
+        - PIN_W'(unpin_valid && (unpin_desc_entry == DSC_ENTRY_W'(entry)))
+        - PIN_W'(flush_valid && (flush_desc_entry == DSC_ENTRY_W'(entry)));
+    assign samp_count_next[entry] = samp_count[entry]
+        + PIN_W'(pin_q && (pin_samp_q == DSC_ENTRY_W'(entry)))
+        - PIN_W'(unpin_valid && (unpin_samp_entry == DSC_ENTRY_W'(entry)))
+        - PIN_W'(flush_valid && (flush_samp_entry == DSC_ENTRY_W'(entry)));
+
+    abt_secded_enc u_desc_enc (
+        .data(ECC_DATA_W'(desc_count_next[entry])),
+        .code(desc_code)
+    );
+
+    abt_secded_enc u_samp_enc (
+        .data(ECC_DATA_W'(samp_count_next[entry])),
+        .code(samp_code)
+    );
+
+    assign desc_check_next[entry] = desc_code[ECC_DATA_W+:PIN_CHECK_W];
+    assign samp_check_next[entry] = samp_code[ECC_DATA_W+:PIN_CHECK_W];
+  end
+
+  assign desc_newly_lost = desc_unreadable & ~desc_lost;
+  assign samp_newly_lost = samp_unreadable & ~samp_lost;
+
+  // An unreadable count is left as it is, and its entry is never a victim,
+  // until the idle point rewrites every count as zero
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < DSC_ENTRIES; entry++) begin
+      if (idle || !rst_n) begin
+        desc_pin_q[entry] <= '0;
+        samp_pin_q[entry] <= '0;
+      end else begin
+        if (!desc_lost[entry] && !desc_unreadable[entry]) begin
+          desc_pin_q[entry] <= {desc_check_next[entry], desc_count_next[entry]};
+        end
+        if (!samp_lost[entry] && !samp_unreadable[entry]) begin
+          samp_pin_q[entry] <= {samp_check_next[entry], samp_count_next[entry]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_lost <= '0;
+      samp_lost <= '0;
+      parity_events <= '0;
+      meta_events <= '0;
+    end else begin
+      desc_lost <= idle ? '0 : (desc_lost | desc_unreadable);
+      samp_lost <= idle ? '0 : (samp_lost | samp_unreadable);
+      parity_events <= saturate(ones(desc_bad) + ones(samp_bad));
+      meta_events <= saturate(ones(desc_newly_lost) + ones(samp_newly_lost));
+    end
+  end
+
+endmodule
