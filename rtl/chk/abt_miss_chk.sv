@@ -44,7 +44,15 @@ module abt_miss_chk
     input logic        [            SLOT_W-1:0] refetch_slot,
     input logic                                 fault_valid,
     input logic                                 fault_ready,
-    input fault_rec_t                           fault_data
+    input fault_rec_t                           fault_data,
+    input logic                                 alloc_direct,
+    input logic                                 direct_valid,
+    input logic                                 direct_go,
+    input logic                                 direct_park,
+    input logic                                 direct_meta,
+    input logic                                 burst_update,
+    input logic                                 held_valid,
+    input logic        [            SLOT_W-1:0] held_slot
 );
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned REQUESTERS = 256;
@@ -221,6 +229,25 @@ module abt_miss_chk
       refetch_slot
   )));
 
+  // Direct paths: an allocation's request is only offered when it is taken, and every
+  // registered translation leaves the direct stage one way
+  a_direct_request_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_direct |-> (alloc_fire && xlate_req_ready));
+  a_direct_resolved :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_valid |-> $onehot(
+      {direct_go, direct_park, direct_meta}
+  ));
+  a_direct_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !direct_valid |-> !(direct_go || direct_park || direct_meta));
+
+  // A held close or refetch update waits unchanged while a burst's update goes out
+  a_held_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_valid && burst_update) |=> (held_valid && $stable(
+      held_slot
+  )));
+
   // Fault records
   a_fault_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,5 +300,13 @@ bind abt_miss abt_miss_chk u_chk (
     .refetch_slot(line.refetch_slot),
     .fault_valid(fault_out.valid),
     .fault_ready(fault_out.ready),
-    .fault_data(fault_out.data)
+    .fault_data(fault_out.data),
+    .alloc_direct(alloc_direct),
+    .direct_valid(u_ar.direct_valid_q),
+    .direct_go(direct_go),
+    .direct_park(direct_park),
+    .direct_meta(direct_meta),
+    .burst_update(update_from_r),
+    .held_valid(u_update.held_valid_q),
+    .held_slot(u_update.held_slot_q)
 );

@@ -1,8 +1,8 @@
 // Micro-TLB with 32 entries for 4 KiB and 64 KiB pages. A lookup is compared against every entry
-// in one stage and resolved in the next: a hit answers at once, a miss joins the walk already
-// outstanding for its 4 KiB page or starts one of eight walks. Each walk keeps the ids of up to
-// 16 waiting requesters, and when the walk returns they are answered one per clock ahead of hits.
-// A further miss to the page waits in the resolve stage and takes the walk's answer directly.
+// as it arrives and resolved in the next stage: a hit answers at once, a miss joins the walk
+// already outstanding for its 4 KiB page or starts one of eight walks. Each walk keeps the ids of
+// up to 16 waiting requesters, and when the walk returns they are answered one per clock ahead of
+// hits. A further miss to the page waits in the resolve stage and takes the walk's answer directly.
 module abt_utlb
   import abt_pkg::*;
 (
@@ -85,13 +85,12 @@ module abt_utlb
   logic                            all_walks_free;
 
   // Lookup pipeline
-  logic                            skid_valid;
-  logic                            skid_take;
-  lookup_t                         skid_data;
-  logic                            l1_valid_q;
-  lookup_t                         l1_q;
-  logic                            l1_move;
-  logic         [UTLB_ENTRIES-1:0] l1_match;
+  lookup_t                         req_lookup;
+  logic         [UTLB_ENTRIES-1:0] req_match;
+  logic                            spare_valid_q;
+  lookup_t                         spare_q;
+  logic         [UTLB_ENTRIES-1:0] spare_match_q;
+  logic                            l2_load;
   logic                            l2_valid_q;
   lookup_t                         l2_q;
   logic         [UTLB_ENTRIES-1:0] l2_match_q;
@@ -140,60 +139,49 @@ module abt_utlb
   logic                            parity_event_q;
   logic                            fault_event_q;
 
-  // Request skid keeps req_ready a flop output
-  abt_skid #(
-      .payload_t(lookup_t)
-  ) u_req_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(xlate.req_valid),
-      .in_ready(xlate.req_ready),
-      .in_data({xlate.req_id, xlate.req_vpn}),
-      .out_valid(skid_valid),
-      .out_ready(skid_take),
-      .out_data(skid_data)
-  );
+  // Compare stage: a request is compared as it arrives. While the resolve stage is busy it
+  // waits in the spare register with its matches, which keeps req_ready a flop output.
+  assign req_lookup = {xlate.req_id, xlate.req_vpn};
+  assign xlate.req_ready = !spare_valid_q;
+  assign l2_load = !l2_valid_q || l2_done;
 
-  assign l1_move   = !l2_valid_q || l2_done;
-  assign skid_take = !l1_valid_q || l1_move;
+  always_comb begin
+    for (int i = 0; i < UTLB_ENTRIES; i++) begin
+      if (entry_q[i].big_page) begin
+        req_match[i] = entry_valid_q[i]
+                       && (entry_q[i].vpn[VPN_W-1:LARGE_PAGE_W] == xlate.req_vpn[VPN_W-1:LARGE_PAGE_W]);
+      end else begin
+        req_match[i] = entry_valid_q[i] && (entry_q[i].vpn == xlate.req_vpn);
+      end
+      entry_good[i] = !(^{entry_q[i], entry_parity_q[i]});
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      l1_valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
       l2_valid_q <= 1'b0;
-    end else begin
-      if (skid_take) begin
-        l1_valid_q <= skid_valid;
-      end
-      if (l1_move) begin
-        l2_valid_q <= l1_valid_q;
-      end
+    end else if (l2_load) begin
+      spare_valid_q <= 1'b0;
+      l2_valid_q <= spare_valid_q || xlate.req_valid;
+    end else if (xlate.req_valid) begin
+      spare_valid_q <= 1'b1;
     end
   end
 
   // An entry refilled after the compare no longer counts as a match
   always_ff @(posedge clk) begin
-    if (skid_take && skid_valid) begin
-      l1_q <= skid_data;
-    end
-    if (l1_move) begin
-      l2_q <= l1_q;
-      l2_match_q <= l1_match & ~fill_onehot;
+    if (l2_load) begin
+      l2_q <= spare_valid_q ? spare_q : req_lookup;
+      l2_match_q <= (spare_valid_q ? spare_match_q : req_match) & ~fill_onehot;
     end else begin
       l2_match_q <= l2_match_q & ~fill_onehot;
     end
-  end
-
-  // Compare stage
-  always_comb begin
-    for (int i = 0; i < UTLB_ENTRIES; i++) begin
-      if (entry_q[i].big_page) begin
-        l1_match[i] = entry_valid_q[i]
-                      && (entry_q[i].vpn[VPN_W-1:LARGE_PAGE_W] == l1_q.vpn[VPN_W-1:LARGE_PAGE_W]);
-      end else begin
-        l1_match[i] = entry_valid_q[i] && (entry_q[i].vpn == l1_q.vpn);
-      end
-      entry_good[i] = !(^{entry_q[i], entry_parity_q[i]});
+    if (!l2_load && !spare_valid_q) begin
+      spare_q <= req_lookup;
+      spare_match_q <= req_match & ~fill_onehot;
+    end else begin
+      spare_match_q <= spare_match_q & ~fill_onehot;
     end
   end
 

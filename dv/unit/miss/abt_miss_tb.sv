@@ -1,9 +1,21 @@
-// Unit bench top: the miss table and fill engine with flat ports for cocotb
+// Unit bench top: the miss table and fill engine with flat ports for cocotb, translating through
+// a TLB model on the ports or, with use_tlb set, through the micro-TLB and an MMU model
 module abt_miss_tb
   import abt_pkg::*;
 (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     use_tlb,
+    output logic                     mmu_req_valid,
+    input  logic                     mmu_req_ready,
+    output logic [WALK_ID_W-1:0]     mmu_req_id,
+    output logic [VPN_W-1:0]         mmu_req_vpn,
+    input  logic                     mmu_rsp_valid,
+    output logic                     mmu_rsp_ready,
+    input  logic [WALK_ID_W-1:0]     mmu_rsp_id,
+    input  logic [PPN_W-1:0]         mmu_rsp_ppn,
+    input  logic                     mmu_rsp_page_size,
+    input  logic [1:0]               mmu_rsp_fault,
     input  logic                     alloc_valid,
     output logic                     alloc_ready,
     output logic                     alloc_spare,
@@ -59,8 +71,8 @@ module abt_miss_tb
     output logic [2:0]               fault_kind,
     output logic [2:0]               fault_status,
     output logic [VA_W-1:0]          fault_address,
-    output logic [ERR_COUNTERS-1:0]  err_event,
-    output logic [PERF_COUNTERS-1:0] perf_event
+    output err_count_t                err_event,
+    output perf_count_t               perf_event
 );
   abt_line_if line (.clk(clk), .rst_n(rst_n));
   abt_xlate_if xlate (.clk(clk), .rst_n(rst_n));
@@ -96,15 +108,48 @@ module abt_miss_tb
   assign line.release_line = '0;
   assign line.release_slot = '0;
 
-  // Micro-TLB
+  // TLB model on the ports, or the micro-TLB
+  abt_xlate_if tlb (.clk(clk), .rst_n(rst_n));
+  abt_ctrl_if ctrl (.clk(clk), .rst_n(rst_n));
+  err_count_t tlb_err;
+
   assign xlate_req_valid = xlate.req_valid;
   assign xlate_req_id = xlate.req_id;
   assign xlate_req_vpn = xlate.req_vpn;
-  assign xlate.req_ready = xlate_req_ready;
-  assign xlate.rsp_valid = xlate_rsp_valid;
-  assign xlate.rsp_id = xlate_rsp_id;
-  assign xlate.rsp_ppn = xlate_rsp_ppn;
-  assign xlate.rsp_fault = xlate_rsp_fault;
+  assign tlb.req_valid = use_tlb && xlate.req_valid;
+  assign tlb.req_id = xlate.req_id;
+  assign tlb.req_vpn = xlate.req_vpn;
+  assign xlate.req_ready = use_tlb ? tlb.req_ready : xlate_req_ready;
+  assign xlate.rsp_valid = use_tlb ? tlb.rsp_valid : xlate_rsp_valid;
+  assign xlate.rsp_id = use_tlb ? tlb.rsp_id : xlate_rsp_id;
+  assign xlate.rsp_ppn = use_tlb ? tlb.rsp_ppn : xlate_rsp_ppn;
+  assign xlate.rsp_fault = use_tlb ? tlb.rsp_fault : xlate_rsp_fault;
+
+  assign ctrl.cfg = '0;
+  assign ctrl.texel_inval_pending = 1'b0;
+  assign ctrl.desc_inval_pending = 1'b0;
+  assign ctrl.texel_inval_go = 1'b0;
+  assign ctrl.desc_inval_go = 1'b0;
+  assign ctrl.tlb_inval_req = 1'b0;
+
+  abt_utlb u_utlb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .xlate(tlb),
+      .ctrl(ctrl),
+      .mmu_req_valid(mmu_req_valid),
+      .mmu_req_ready(mmu_req_ready),
+      .mmu_req_id(mmu_req_id),
+      .mmu_req_vpn(mmu_req_vpn),
+      .mmu_rsp_valid(mmu_rsp_valid),
+      .mmu_rsp_ready(mmu_rsp_ready),
+      .mmu_rsp_id(mmu_rsp_id),
+      .mmu_rsp_ppn(mmu_rsp_ppn),
+      .mmu_rsp_page_size(mmu_rsp_page_size),
+      .mmu_rsp_fault(mmu_rsp_fault),
+      .inval_done(),
+      .err_event(tlb_err)
+  );
 
   // Descriptor client
   assign client.ar_valid = client_ar_valid;

@@ -30,6 +30,12 @@ STATUS_DATA_ERROR = 4
 ARID_REFETCH = 0x80
 REFETCH_REQUESTER = 128
 RESP_OKAY, RESP_EXOKAY, RESP_SLVERR, RESP_DECERR = 0, 1, 2, 3
+EVENT_W = 5
+
+
+def event_count(events, counter):
+    """Events of one counter in one cycle, from the flat vector of per-counter counts."""
+    return (events >> (counter * EVENT_W)) & ((1 << EVENT_W) - 1)
 
 
 def line_data(pa_line, beat, version=0):
@@ -78,7 +84,10 @@ class Bench:
         self.records = []
         self.expected_records = []
         self.alloc_stalls = 0
+        self.alloc_log = []
+        self.beat_log = []
         self.events = {CNT_BUS_ERROR: 0, CNT_REFETCH: 0, CNT_META_ERROR: 0}
+        self.event_peak = dict.fromkeys(self.events, 0)
         self.rbeats = 0
         self.r_sent = 0
         self.done_lines = 0
@@ -86,7 +95,8 @@ class Bench:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        for name in ("alloc_valid", "alloc_slot", "alloc_line_va", "refetch_valid", "refetch_slot",
+        for name in ("use_tlb", "mmu_req_ready", "mmu_rsp_valid", "mmu_rsp_id", "mmu_rsp_ppn",
+                     "mmu_rsp_page_size", "mmu_rsp_fault", "alloc_valid", "alloc_slot", "alloc_line_va", "refetch_valid", "refetch_slot",
                      "refetch_line_va", "refetch_va_bad", "xlate_req_ready", "xlate_rsp_valid", "xlate_rsp_id",
                      "xlate_rsp_ppn", "xlate_rsp_fault", "client_ar_valid", "client_ar_id",
                      "client_ar_addr", "client_ar_len", "m_axi_arready", "m_axi_rvalid", "m_axi_rid",
@@ -218,6 +228,7 @@ class Bench:
 
             if self.alloc_current is not None:
                 if int(dut.alloc_ready.value):
+                    self.alloc_log.append((self.cycle, self.alloc_current[0]))
                     self._expect_fill(*self.alloc_current, refetch=False)
                     self.alloc_current = None
                 else:
@@ -242,6 +253,7 @@ class Bench:
                 else:
                     beat["sent"] += 1
                     self.r_sent += 1
+                    self.beat_log.append((self.cycle, beat["id"], beat["sent"] == len(beat["data"])))
                     if beat["sent"] == len(beat["data"]):
                         self.bursts.remove(beat)
                         self.open_ids.discard(beat["id"])
@@ -260,9 +272,10 @@ class Bench:
                 if int(dut.client_r_last.value):
                     self.client_open.discard(int(dut.client_r_id.value))
             err = int(dut.err_event.value)
-            for bit in self.events:
-                self.events[bit] += (err >> bit) & 1
-            self.rbeats += (int(dut.perf_event.value) >> PERF_RBEATS) & 1
+            for counter in self.events:
+                self.events[counter] += event_count(err, counter)
+                self.event_peak[counter] = max(self.event_peak[counter], event_count(err, counter))
+            self.rbeats += event_count(int(dut.perf_event.value), PERF_RBEATS)
 
     def _take_ar(self):
         dut = self.dut
@@ -621,14 +634,17 @@ async def entry_word_errors(dut):
     assert len(bench.ar_log) == ars
     assert bench.events[CNT_META_ERROR] == 1
 
-    # Double-bit error in the line VA word before translation
+    # Double-bit error in the line VA word before translation. An allocation that finds the TLB
+    # ready sends its VA at once and never reads the word, so the TLB is held off here.
     bench.tlb_latency = (3, 3)
+    bench.tlb_ready_chance = 0.0
     ram = miss.u_word_ram.mem
     bench.allocate(3, (vpn << 5) | 2)
     while 3 not in bench.expect:
         await RisingEdge(dut.clk)
     # Entry 0 took the line at this edge and reads its word at the next one
     ram[0].value = int(ram[0].value) ^ 0x3
+    bench.tlb_ready_chance = 1.0
     bench.expect[3][0]["final"] = (LINE_ERROR, 0, 1)
     bench.expect[3][0]["pa"] = None
     await bench.settle()
@@ -862,6 +878,48 @@ async def refetch_lost_before_pending(dut):
 
 
 @cocotb.test()
+async def meta_errors_together(dut):
+    """Two uncorrectable words found in one cycle count META_ERROR twice: a fill whose slot
+    reference is lost drops its first beat in the cycle in which the refetch waiting for that fill
+    loses its own word. Both then close the line with the data flag."""
+    bench = Bench(dut, seed=39)
+    await bench.start()
+    miss = dut.u_miss
+    vpn = 0x0BEEFCAFE
+    bench.map_page(vpn, 0x0135791)
+    bench.axi_latency = (120, 120)
+    bench.allocate(50, vpn << 5)
+    while not bench.expect.get(50) or not bench.expect[50][0]["ar_seen"]:
+        await RisingEdge(dut.clk)
+    entry = bench.ar_log[-1][1]
+    miss.entry_ref_q[entry].value = int(miss.entry_ref_q[entry].value) ^ 0x30
+    fill = bench.expect[50][0]
+    fill["final"] = (LINE_ERROR, 0, 1)
+    bench.refetch(50, vpn << 5)
+    while bench.refetch_current is not None or bench.refetch_queue:
+        await RisingEdge(dut.clk)
+    refetch = bench.expect[50][-1]
+    refetch["pending_seen"] = True
+    refetch["pa"] = None
+    refetch["final"] = (LINE_ERROR, 0, 1)
+
+    # The first beat is registered at the edge after it is offered and dropped in the next cycle
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rid.value) == entry:
+            break
+    await RisingEdge(dut.clk)
+    assert int(miss.u_refetch.state_q.value) == 1, "refetch is not waiting for the fill"
+    miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x30
+    await bench.settle()
+    assert [u[2:] for u in bench.updates if u[1] == 50] == [(LINE_ERROR, 0), (LINE_ERROR, 0)], bench.updates
+    assert bench.events[CNT_META_ERROR] == 2 and bench.event_peak[CNT_META_ERROR] == 2, bench.events
+    assert not bench.records
+    bench.check()
+
+
+@cocotb.test()
 async def spare_entries(dut):
     """The spare flag says that at least two fill entries are free."""
     bench = Bench(dut, seed=36)
@@ -883,3 +941,55 @@ async def spare_entries(dut):
     await bench.settle()
     assert int(dut.alloc_spare.value) == 1
     bench.check()
+
+
+async def mmu_model(bench, latency=10):
+    """Walks for the micro-TLB from the bench's page tables, 4 KiB pages only."""
+    dut = bench.dut
+    pending = []
+    while True:
+        await RisingEdge(dut.clk)
+        dut.mmu_req_ready.value = 1
+        due = [p for p in pending if p[2] <= bench.cycle]
+        dut.mmu_rsp_valid.value = int(bool(due))
+        if due:
+            walk_id, vpn, _ = due[0]
+            pending.remove(due[0])
+            fault = vpn in bench.faults or vpn not in bench.pages
+            dut.mmu_rsp_id.value = walk_id
+            dut.mmu_rsp_ppn.value = 0 if fault else bench.pages[vpn]
+            dut.mmu_rsp_page_size.value = 0
+            dut.mmu_rsp_fault.value = int(fault)
+        await ReadOnly()
+        if int(dut.mmu_req_valid.value):
+            pending.append((int(dut.mmu_req_id.value), int(dut.mmu_req_vpn.value), bench.cycle + latency))
+
+
+@cocotb.test()
+async def miss_latency(dut):
+    """With the micro-TLB hitting, a fill's AR is on the bus within 6 cycles of its allocation, the
+    architecture's budget for the path from the tag lookup to the AR."""
+    bench = Bench(dut, seed=38)
+    await bench.start()
+    dut.use_tlb.value = 1
+    cocotb.start_soon(mmu_model(bench))
+    vpn = 0x0ABC0DE12
+    bench.map_page(vpn, 0x0246801)
+    bench.allocate(0, vpn << 5)
+    await bench.settle()
+    latencies = []
+    ready_latencies = []
+    for slot in range(1, 17):
+        ars = len(bench.ar_log)
+        bench.allocate(slot, (vpn << 5) | slot)
+        await bench.settle()
+        alloc_cycle = bench.alloc_log[-1][0]
+        (ar_cycle, arid, _, _), = bench.ar_log[ars:]
+        latencies.append(ar_cycle - alloc_cycle)
+        last_beat = max(c for c, i, last in bench.beat_log if i == arid and last)
+        ready = [c for c, s, state, _ in bench.updates if s == slot and state == LINE_READY]
+        ready_latencies.append(ready[-1] - last_beat)
+    dut._log.info("cycles from allocation to ARVALID with a TLB hit: %s", latencies)
+    dut._log.info("cycles from the last R beat to the READY update: %s", ready_latencies)
+    bench.check()
+    assert max(latencies) <= 6, latencies

@@ -14,7 +14,7 @@ module abt_utlb_tb
     output logic                    rsp_fault,
     input  logic                    tlb_inval_req,
     output logic                    inval_done,
-    output logic [ERR_COUNTERS-1:0] err_event,
+    output err_count_t                 err_event,
     output logic                    mmu_req_valid,
     input  logic                    mmu_req_ready,
     output logic [WALK_ID_W-1:0]    mmu_req_id,

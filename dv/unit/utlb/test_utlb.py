@@ -13,6 +13,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 CNT_TLB_PARITY = 4
 CNT_XLATE_FAULT = 9
+EVENT_W = 5
 WALKS = 8
 PAGE_4K = 0
 PAGE_64K = 1
@@ -160,10 +161,9 @@ class Bench:
                 self._check_answer(int(dut.rsp_id.value), int(dut.rsp_fault.value), int(dut.rsp_ppn.value))
             if int(dut.inval_done.value):
                 self.inval_done_cycles.append(self.cycle)
-            if (int(dut.err_event.value) >> CNT_TLB_PARITY) & 1:
-                self.parity_events += 1
-            if (int(dut.err_event.value) >> CNT_XLATE_FAULT) & 1:
-                self.fault_events += 1
+            err = int(dut.err_event.value)
+            self.parity_events += (err >> (CNT_TLB_PARITY * EVENT_W)) & ((1 << EVENT_W) - 1)
+            self.fault_events += (err >> (CNT_XLATE_FAULT * EVENT_W)) & ((1 << EVENT_W) - 1)
 
     def _check_answer(self, requester, fault, ppn):
         if requester not in self.asked:

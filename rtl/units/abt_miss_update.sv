@@ -1,0 +1,76 @@
+// Line state updates of the miss table. A completed burst goes out from the beat register in the
+// cycle of its last data write. An entry close or a refetch start is registered first and waits
+// while a burst completes; it is taken only in a cycle without one, when the register is sure to
+// empty.
+module abt_miss_update
+  import abt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Completed burst
+    input logic              burst_done,
+    input logic [SLOT_W-1:0] burst_slot,
+    input logic              burst_error,
+
+    // Entry close
+    input  logic              close_valid,
+    output logic              close_taken,
+    input  logic [SLOT_W-1:0] close_slot,
+    input  logic              close_xlate,
+    input  logic              close_data_error,
+
+    // Refetch start
+    input  logic              refetch_want,
+    output logic              refetch_taken,
+    input  logic [SLOT_W-1:0] refetch_slot,
+    output logic              refetch_held,
+
+    // Line interface
+    output logic                     update_valid,
+    output logic        [SLOT_W-1:0] update_slot,
+    output line_state_e              update_state,
+    output logic                     update_xlate,
+    output logic                     update_data_error
+);
+  logic                     held_valid_q;
+  logic        [SLOT_W-1:0] held_slot_q;
+  line_state_e              held_state_q;
+  logic                     held_xlate_q;
+  logic                     held_data_error_q;
+
+  assign close_taken   = close_valid && !burst_done;
+  assign refetch_taken = refetch_want && !burst_done && !close_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      held_slot_q <= '0;
+      held_state_q <= LINE_INVALID;
+      held_xlate_q <= 1'b0;
+      held_data_error_q <= 1'b0;
+    end else if (close_taken) begin
+      held_valid_q <= 1'b1;
+      held_slot_q <= close_slot;
+      held_state_q <= LINE_ERROR;
+      held_xlate_q <= close_xlate;
+      held_data_error_q <= close_data_error;
+    end else if (refetch_taken) begin
+      held_valid_q <= 1'b1;
+      held_slot_q <= refetch_slot;
+      held_state_q <= LINE_PENDING;
+      held_xlate_q <= 1'b0;
+      held_data_error_q <= 1'b0;
+    end else if (!burst_done) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  assign refetch_held = held_valid_q && (held_state_q == LINE_PENDING);
+
+  assign update_valid = burst_done || held_valid_q;
+  assign update_slot = burst_done ? burst_slot : held_slot_q;
+  assign update_state = burst_done ? (burst_error ? LINE_ERROR : LINE_READY) : held_state_q;
+  assign update_xlate = !burst_done && held_xlate_q;
+  assign update_data_error = !burst_done && held_data_error_q;
+endmodule
