@@ -14,6 +14,8 @@ const
   FIX_SLOT_PA: true;     -- slot address valid bit, refetch waits for the fill
   FIX_PARK_CMD: true;    -- command waits until FE has taken the park
   FIX_INV_STALL: true;   -- cache invalidate does not wait for a quad stalled at TAG
+  FIX_CLEAR_POINT: true; -- clear waits for the sub-pass between lookup and FIFO write,
+                         -- a stalled sub-pass gives back its reference
 
 type
   Warp: scalarset(NW);
@@ -29,7 +31,7 @@ type
   FillEnt: 0..NFILL-1;
   Id: 0..NFILL+1;         -- ARID, NFILL+1 is the descriptor fetch
   Half: 0..1;
-  Count: 0..NQ;
+  Count: 0..NQ+1;
 
   LState: enum { L_INV, L_PEND, L_READY, L_ERR };
   EKind: enum { E_BUS, E_XLATE, E_DATA };
@@ -81,6 +83,8 @@ type
     a: Addr;
     dsc: boolean;
     slot: Way;
+    held: boolean;        -- lookup made, FIFO write to come
+    stall: boolean;       -- another line of the sub-pass still waits for a way
   end;
 
   WarpSlot: record
@@ -127,6 +131,7 @@ var
   hbad: boolean;
   hretry: 0..RETRIES;
   inv: Inv;
+  selfclr: boolean;     -- TAG wants a clear point for a set locked by a lost count
 
 function DID(): Id;
 begin
@@ -219,6 +224,7 @@ begin
   hbad := false;
   hretry := 0;
   inv := I_NONE;
+  selfclr := false;
 end;
 
 function Hits(l: Way; a: Addr): boolean;
@@ -233,16 +239,20 @@ begin
        & (!line[l].par | (line[l].st = L_ERR & line[l].tag = a));
 end;
 
+-- TAG makes no lookup while it waits for a clear point
+function Drain(): boolean;
+begin
+  return inv = I_TEXEL | selfclr;
+end;
+
+function NoFill(): boolean;
+begin
+  return forall l: Way do isundefined(line[l].own) endforall;
+end;
+
 function Quiet(): boolean;
 begin
   return !tiv & fcnt = 0 & forall w: Warp do wp[w].infl = 0 endforall;
-end;
-
--- quads past TAG only
-function QuietBehindTag(): boolean;
-begin
-  return fcnt = 0 & forall w: Warp do
-    wp[w].infl = (tiv & tin.w = w ? 1 : 0) endforall;
 end;
 
 function Refs(l: Way): Count;
@@ -252,6 +262,9 @@ begin
   for i: 0..NQ-1 do
     if i < fcnt & !fifo[i].nul & fifo[i].slot = l then n := n + 1; endif;
   endfor;
+  if tiv & !tin.nul & tin.held then
+    if tin.slot = l then n := n + 1; endif;
+  endif;
   return n;
 end;
 
@@ -260,6 +273,8 @@ begin
   assert fcnt < NQ "footprint FIFO overflow";
   fifo[fcnt] := q;
   undefine fifo[fcnt].dsc;
+  undefine fifo[fcnt].held;
+  undefine fifo[fcnt].stall;
   fcnt := fcnt + 1;
   tiv := false;
   undefine tin;
@@ -380,12 +395,14 @@ endruleset;
 
 ruleset w: Warp do
   rule "FE issues a quad"
-    wp[w].act & wp[w].ptr < wp[w].nacc & !wp[w].hold & !tiv & inv != I_TEXEL & inv != I_DESC
+    wp[w].act & wp[w].ptr < wp[w].nacc & !wp[w].hold & !tiv & inv != I_DESC
   ==>
     tin.w := w;
     tin.b := wp[w].ptr;
     tin.dsc := false;
     undefine tin.slot;
+    tin.held := false;
+    tin.stall := false;
     if wp[w].cancel then
       tin.nul := true;
       tin.st := S_XLATE;
@@ -474,26 +491,37 @@ endrule;
 
 ruleset l: Way do
   rule "TAG lookup finds a bad or ERROR way"
-    tiv & !tin.nul & tin.dsc & NeedsKill(l, tin.a)
+    tiv & !tin.nul & tin.dsc & !tin.held & !Drain() & NeedsKill(l, tin.a)
   ==>
     line[l].kill := true;
     if line[l].ref = 0 & !line[l].pin then ClearLine(l); endif;
   endrule;
+endruleset;
 
+-- a lookup takes its reference and may then wait for another line of its sub-pass;
+-- the FIFO write follows at once unless the FIFO is full or the other line waits
+procedure Looked(st: boolean);
+begin
+  tin.held := true;
+  tin.stall := st;
+  if !st & fcnt < NQ then Push(tin); endif;
+end;
+
+ruleset l: Way; st: boolean do
   rule "TAG hit"
-    tiv & !tin.nul & tin.dsc & fcnt < NQ & Hits(l, tin.a)
+    tiv & !tin.nul & tin.dsc & !tin.held & !Drain() & Hits(l, tin.a)
     & forall v: Way do !NeedsKill(v, tin.a) endforall
   ==>
     assert forall v: Way do v = l | !Hits(v, tin.a) endforall "two ways hit";
     line[l].ref := line[l].ref + 1;
     tin.slot := l;
-    Push(tin);
+    Looked(st);
   endrule;
 endruleset;
 
 ruleset v: Way; e: FillEnt do
   rule "TAG allocates"
-    tiv & !tin.nul & tin.dsc & fcnt < NQ
+    tiv & !tin.nul & tin.dsc & !tin.held & !Drain()
     & forall x: Way do !NeedsKill(x, tin.a) & !Hits(x, tin.a) endforall
     & line[v].ref = 0 & !line[v].pin & miss[e].st = M_FREE
   ==>
@@ -511,9 +539,31 @@ ruleset v: Way; e: FillEnt do
     miss[e].addr := tin.a;
     miss[e].nb := 0;
     tin.slot := v;
-    Push(tin);
+    Looked(false);
   endrule;
 endruleset;
+
+rule "TAG finds a way for the other line"
+  tiv & !tin.nul & tin.held & tin.stall & !Drain()
+==>
+  tin.stall := false;
+endrule;
+
+rule "TAG writes the FIFO"
+  tiv & !tin.nul & tin.held & !tin.stall & fcnt < NQ
+==>
+  Push(tin);
+endrule;
+
+-- the lookup waits on a set whose every way is locked, one of them by a lost count
+rule "TAG asks for a clear point"
+  tiv & !tin.nul & tin.dsc & !tin.held & !selfclr
+  & forall x: Way do !NeedsKill(x, tin.a) & !Hits(x, tin.a)
+                     & (line[x].ref > 0 | line[x].pin) endforall
+  & exists x: Way do line[x].pin endexists
+==>
+  selfclr := true;
+endrule;
 
 -- miss table, micro-TLB and MMU
 
@@ -711,17 +761,27 @@ ruleset i: Inv do
   endrule;
 endruleset;
 
-rule "texel cache invalidate completes"
-  inv = I_TEXEL & (FIX_INV_STALL ? QuietBehindTag() : Quiet())
+rule "texel cache clear point"
+  Drain()
+  & (FIX_INV_STALL ? fcnt = 0 : Quiet())
+  & (!FIX_CLEAR_POINT | (NoFill() & !(tiv & !tin.nul & tin.held & !tin.stall)))
 ==>
   for e: Ent do
-    assert miss[e].st = M_FREE | miss[e].drop "fill in flight at texel cache invalidate";
+    assert miss[e].st = M_FREE | miss[e].drop "fill in flight at texel cache clear";
   endfor;
   for l: Way do
-    assert line[l].ref = 0 "referenced line at texel cache invalidate";
+    assert line[l].ref = 0 | (tiv & !tin.nul & tin.held & tin.slot = l)
+      "reference of a FIFO entry at texel cache clear";
     ClearLine(l);
   endfor;
-  inv := I_NONE;
+  -- the stalled sub-pass gets its reference back and looks up again
+  if FIX_CLEAR_POINT & tiv & !tin.nul then
+    tin.held := false;
+    tin.stall := false;
+    undefine tin.slot;
+  endif;
+  if inv = I_TEXEL then inv := I_NONE; endif;
+  selfclr := false;
 endrule;
 
 rule "descriptor invalidate completes"
@@ -748,7 +808,7 @@ rule "reset"
 endrule;
 
 rule "run complete, start again"
-  forall w: Warp do once[w] & !wp[w].act endforall & inv = I_NONE
+  forall w: Warp do once[w] & !wp[w].act endforall & inv = I_NONE & !selfclr
 ==>
   Reset();
   rstleft := true;

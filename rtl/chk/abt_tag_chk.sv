@@ -16,9 +16,10 @@ module abt_tag_chk
     input logic                                      release_valid,
     input logic        [TAG_BANKS-1:0]               release_line,
     input logic        [TAG_BANKS-1:0][  SLOT_W-1:0] release_slot,
-    input logic                                      texel_inval_go,
-    input logic                                      lookup_valid,
-    input logic        [TAG_BANKS-1:0]               resolved,
+    input logic                                      clear,
+    input logic                                      drain,
+    input logic                                      fifo_empty,
+    input logic                                      inval_done,
     input logic        [TAG_BANKS-1:0][TAG_WAYS-1:0] set_hit,
     input logic        [TAG_BANKS-1:0]               bank_lookup,
     input logic        [TAG_BANKS-1:0]               release_count_zero
@@ -65,10 +66,14 @@ module abt_tag_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |-> (update_state != LINE_INVALID));
 
-  // Invalidate only with no lookup half done
-  a_inval_quiet :
+  // Clear only with no reference outside the lookup stage and no lookup under way
+  a_clear_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      texel_inval_go |-> (!alloc_valid && !(lookup_valid && |resolved)));
+      clear |-> (drain && fifo_empty && !entry_valid && !alloc_valid && bank_lookup == '0));
+  a_drain_no_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> (bank_lookup == '0));
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) inval_done |=> !inval_done);
 endmodule
 
 bind abt_tag abt_tag_chk u_chk (
@@ -86,9 +91,10 @@ bind abt_tag abt_tag_chk u_chk (
     .release_valid(line.release_valid),
     .release_line(line.release_line),
     .release_slot(line.release_slot),
-    .texel_inval_go(ctrl.texel_inval_go),
-    .lookup_valid(lookup_valid_q),
-    .resolved(resolved_q),
+    .clear(clear_q),
+    .drain(drain_q),
+    .fifo_empty(fifo_empty),
+    .inval_done(ctrl.texel_inval_done),
     .set_hit({
       g_bank[3].u_bank.set_hit,
       g_bank[2].u_bank.set_hit,

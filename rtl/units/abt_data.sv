@@ -584,17 +584,36 @@ module abt_data
   assign fault_out.valid = fault_valid_q;
   assign fault_out.data  = fault_q;
 
-  // Events; the miss table counts refetches as it starts them
+  // Events, counted per word or line and registered; the miss table counts refetches as
+  // it starts them
+  logic       check_fail;
+  err_count_t err_next;
+
+  assign check_fail = check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR);
+
   always_comb begin
-    err_event = '0;
-    err_event[CNT_DATA_SBE] = EVENT_W'(check_retire && action == ACT_PASS && any_single);
-    err_event[CNT_DATA_DBE] = EVENT_W'(check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
-                              && |bank_double);
-    err_event[CNT_STATE_PARITY] = EVENT_W'(check_go
-                                  && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
-                                  && |check_q.line_bad);
-    err_event[CNT_TAG_PARITY] = EVENT_W'(check_go && (action == ACT_REFETCH || action == ACT_DATA_ERROR)
-                                && check_q.line_tag_bad[fail_line]);
-    err_event[CNT_FIFO_DBE] = EVENT_W'(check_retire && (check_q.payload_bad || check_q.side_repaired));
+    err_next = '0;
+    for (int bank = 0; bank < DATA_BANKS; bank++) begin
+      for (int word = 0; word < 2; word++) begin
+        err_next[CNT_DATA_SBE] += EVENT_W'(check_retire && action == ACT_PASS
+                                            && check_q.bank_read[bank]
+                                            && check_single_q[bank][word]);
+      end
+    end
+    for (int index = 0; index < TAG_BANKS; index++) begin
+      err_next[CNT_STATE_PARITY] += EVENT_W'(check_fail && check_q.line_bad[index]);
+    end
+    err_next[CNT_DATA_DBE] = EVENT_W'(check_fail && |bank_double);
+    err_next[CNT_TAG_PARITY] = EVENT_W'(check_fail && check_q.line_tag_bad[fail_line]);
+    err_next[CNT_FIFO_DBE] = EVENT_W'(check_retire && check_q.payload_bad)
+                              + EVENT_W'(check_retire && check_q.side_repaired);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_event <= '0;
+    end else begin
+      err_event <= err_next;
+    end
   end
 endmodule

@@ -7,10 +7,11 @@
 module abt_fpfifo
   import abt_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          abt_stream_if.sink entry_in,
-          abt_fpfifo_if.fifo rd
+    input  logic              clk,
+    input  logic              rst_n,
+           abt_stream_if.sink entry_in,
+           abt_fpfifo_if.fifo rd,
+    output logic              empty
 );
   localparam int unsigned SIDE_W = $bits(fp_side_t);
   localparam int unsigned PAYLOAD_W = $bits(fp_payload_t);
@@ -215,6 +216,9 @@ module abt_fpfifo
       end
     end
   end
+
+  // Every written entry has retired
+  assign empty = write_ptr_q == retire_ptr_q;
 
   assign rd.rd_valid = buffer_count_q != '0;
   assign rd.rd_entry = buffer_q[0].entry;

@@ -5,6 +5,10 @@
 // table's free count guarantees to take. Once every line has a slot the stage
 // writes one footprint FIFO entry, and it stalls on a fully locked set or a full
 // miss table. The set index is the XOR fold of the 41-bit line address into two bits.
+// A texel cache invalidate, or a set that stays locked by an unreadable count,
+// stops the input and lookups until the footprint FIFO has drained, then clears
+// every line and count at once. The sub-pass caught in the lookup stage then
+// repeats its lookups, because the clear took back its references.
 module abt_tag
   import abt_pkg::*;
 (
@@ -14,23 +18,16 @@ module abt_tag
            abt_stream_if.source entry_out,
            abt_line_if.tag      line,
            abt_ctrl_if.unit     ctrl,
+    input  logic                fifo_empty,
     output err_count_t          err_event,
     output perf_count_t         perf_event
 );
 
-  // Invalidate answer
-  logic texel_inval_done_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      texel_inval_done_q <= 1'b0;
-    end else begin
-      texel_inval_done_q <= ctrl.texel_inval_go;
-    end
-  end
-
-  assign ctrl.texel_inval_done = texel_inval_done_q;
   localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
+  localparam int unsigned LOCK_WAIT = 1024;
+  localparam int unsigned LOCK_WAIT_W = $clog2(LOCK_WAIT + 1);
+  localparam int unsigned BANK_META_W = $clog2(TAG_SETS * TAG_WAYS + 1);
+  localparam int unsigned META_W = $clog2(2 * TAG_BANKS * TAG_SETS * TAG_WAYS + 1);
 
   function automatic logic [TAG_SET_W-1:0] set_hash(input logic [LINE_VA_W-1:0] line_va);
     logic [TAG_SET_W-1:0] folded;
@@ -42,55 +39,72 @@ module abt_tag
   endfunction
 
   // Compare stage
-  logic                                      compare_valid_q;
-  subpass_t                                  compare_sub_q;
-  logic      [ TAG_BANKS-1:0][TAG_SET_W-1:0] compare_set_q;
-  logic                                      compare_move;
-  logic                                      compare_ready;
+  logic                                         compare_valid_q;
+  subpass_t                                     compare_sub_q;
+  logic      [  TAG_BANKS-1:0][  TAG_SET_W-1:0] compare_set_q;
+  logic                                         compare_move;
+  logic                                         compare_ready;
 
   // Lookup stage
-  logic                                      lookup_valid_q;
-  subpass_t                                  lookup_sub_q;
-  logic      [ TAG_BANKS-1:0][TAG_SET_W-1:0] lookup_set_q;
-  logic      [ TAG_BANKS-1:0][ TAG_WAYS-1:0] lookup_match_q;
-  logic      [ TAG_BANKS-1:0][ TAG_WAYS-1:0] lookup_tag_bad_q;
-  logic      [ TAG_BANKS-1:0]                resolved_q;
-  logic      [ TAG_BANKS-1:0][TAG_WAY_W-1:0] way_q;
-  logic                                      lookup_done;
-  logic                                      lookup_advance;
+  logic                                         lookup_valid_q;
+  subpass_t                                     lookup_sub_q;
+  logic      [  TAG_BANKS-1:0][  TAG_SET_W-1:0] lookup_set_q;
+  logic      [  TAG_BANKS-1:0][   TAG_WAYS-1:0] lookup_match_q;
+  logic      [  TAG_BANKS-1:0][   TAG_WAYS-1:0] lookup_tag_bad_q;
+  logic      [  TAG_BANKS-1:0]                  resolved_q;
+  logic      [  TAG_BANKS-1:0][  TAG_WAY_W-1:0] way_q;
+  logic                                         lookup_done;
+  logic                                         lookup_advance;
 
   // Allocation request
-  logic                                      alloc_valid_q;
-  logic      [    SLOT_W-1:0]                alloc_slot_q;
-  logic      [ LINE_VA_W-1:0]                alloc_va_q;
-  logic                                      alloc_accept;
-  logic                                      alloc_room;
-  logic                                      alloc_launch;
-  logic      [TAG_BANK_W-1:0]                alloc_launch_bank;
+  logic                                         alloc_valid_q;
+  logic      [     SLOT_W-1:0]                  alloc_slot_q;
+  logic      [  LINE_VA_W-1:0]                  alloc_va_q;
+  logic                                         alloc_accept;
+  logic                                         alloc_room;
+  logic                                         alloc_launch;
+  logic      [ TAG_BANK_W-1:0]                  alloc_launch_bank;
 
   // Output entry
-  logic                                      out_valid_q;
-  fp_entry_t                                 out_entry_q;
+  logic                                         out_valid_q;
+  fp_entry_t                                    out_entry_q;
 
   // Bank connections
-  logic      [ TAG_BANKS-1:0]                bank_need;
-  logic      [ TAG_BANKS-1:0]                bank_lookup;
-  logic      [ TAG_BANKS-1:0][ TAG_WAYS-1:0] bank_compare_match;
-  logic      [ TAG_BANKS-1:0][ TAG_WAYS-1:0] bank_compare_tag_bad;
-  logic      [ TAG_BANKS-1:0]                bank_hit;
-  logic      [ TAG_BANKS-1:0][TAG_WAY_W-1:0] bank_hit_way;
-  logic      [ TAG_BANKS-1:0]                bank_parity_error;
-  logic      [ TAG_BANKS-1:0]                bank_victim_found;
-  logic      [ TAG_BANKS-1:0][TAG_WAY_W-1:0] bank_victim_way;
-  logic      [ TAG_BANKS-1:0]                bank_take;
-  logic      [ TAG_BANKS-1:0]                bank_alloc_write;
-  logic      [ TAG_BANKS-1:0]                bank_update;
-  logic      [ TAG_BANKS-1:0]                bank_meta_error;
-  logic      [ TAG_BANKS-1:0]                bank_miss;
+  logic      [  TAG_BANKS-1:0]                  bank_need;
+  logic      [  TAG_BANKS-1:0]                  bank_lookup;
+  logic      [  TAG_BANKS-1:0][   TAG_WAYS-1:0] bank_compare_match;
+  logic      [  TAG_BANKS-1:0][   TAG_WAYS-1:0] bank_compare_tag_bad;
+  logic      [  TAG_BANKS-1:0]                  bank_hit;
+  logic      [  TAG_BANKS-1:0][  TAG_WAY_W-1:0] bank_hit_way;
+  logic      [  TAG_BANKS-1:0]                  bank_parity_error;
+  logic      [  TAG_BANKS-1:0]                  bank_victim_found;
+  logic      [  TAG_BANKS-1:0][  TAG_WAY_W-1:0] bank_victim_way;
+  logic      [  TAG_BANKS-1:0]                  bank_take;
+  logic      [  TAG_BANKS-1:0]                  bank_alloc_write;
+  logic      [  TAG_BANKS-1:0]                  bank_update;
+  logic      [  TAG_BANKS-1:0][BANK_META_W-1:0] bank_meta_count;
+  logic      [  TAG_BANKS-1:0]                  bank_miss;
+  logic      [  TAG_BANKS-1:0]                  bank_pinned;
+  logic      [  TAG_BANKS-1:0]                  bank_pending;
+
+  // Clear point
+  logic                                         served_q;
+  logic                                         go_seen_q;
+  logic                                         answered_q;
+  logic                                         self_q;
+  logic                                         drain_q;
+  logic                                         lookup_settled;
+  logic                                         clear_ok;
+  logic                                         clear_q;
+  logic                                         done_q;
+  logic                                         pending_q;
+  logic                                         locked;
+  logic                                         locked_q;
+  logic      [LOCK_WAIT_W-1:0]                  lock_wait_q;
 
   // Input skid keeps the ready path to the addressing stage short
-  logic                                      skid_valid;
-  subpass_t                                  skid_data;
+  logic                                         skid_valid;
+  subpass_t                                     skid_data;
 
   abt_skid #(
       .payload_t(subpass_t)
@@ -101,7 +115,7 @@ module abt_tag
       .in_ready(sub_in.ready),
       .in_data(sub_in.data),
       .out_valid(skid_valid),
-      .out_ready(compare_ready),
+      .out_ready(compare_ready && !drain_q),
       .out_data(skid_data)
   );
 
@@ -112,12 +126,12 @@ module abt_tag
     if (!rst_n) begin
       compare_valid_q <= 1'b0;
     end else if (compare_ready) begin
-      compare_valid_q <= skid_valid;
+      compare_valid_q <= skid_valid && !drain_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (compare_ready && skid_valid) begin
+    if (compare_ready && skid_valid && !drain_q) begin
       compare_sub_q <= skid_data;
       for (int bank = 0; bank < TAG_BANKS; bank++) begin
         compare_set_q[bank] <= set_hash(skid_data.line_va[bank]);
@@ -130,7 +144,7 @@ module abt_tag
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
       bank_need[bank] = lookup_valid_q && lookup_sub_q.line_valid[bank]
                         && !lookup_sub_q.mark.null_pass && !resolved_q[bank];
-      bank_lookup[bank] = bank_need[bank];
+      bank_lookup[bank] = bank_need[bank] && !drain_q;
       bank_take[bank] = bank_lookup[bank] && bank_hit[bank];
       bank_miss[bank] = bank_lookup[bank] && !bank_hit[bank] && bank_victim_found[bank];
       bank_alloc_write[bank] = alloc_launch && alloc_launch_bank == TAG_BANK_W'(bank);
@@ -190,6 +204,8 @@ module abt_tag
         resolved_q <= '0;
       end else if (lookup_advance) begin
         lookup_valid_q <= 1'b0;
+        resolved_q <= '0;
+      end else if (clear_q) begin
         resolved_q <= '0;
       end else begin
         resolved_q <= resolved_q | bank_take | bank_alloc_write;
@@ -273,7 +289,7 @@ module abt_tag
     abt_tag_bank u_bank (
         .clk(clk),
         .rst_n(rst_n),
-        .inval(ctrl.texel_inval_go),
+        .clear(clear_q),
         .compare_set(compare_set_q[bank]),
         .compare_va(compare_sub_q.line_va[bank]),
         .compare_match(bank_compare_match[bank]),
@@ -287,6 +303,7 @@ module abt_tag
         .lookup_parity_error(bank_parity_error[bank]),
         .victim_found(bank_victim_found[bank]),
         .victim_way(bank_victim_way[bank]),
+        .lookup_pinned(bank_pinned[bank]),
         .take_valid(bank_take[bank]),
         .take_way(bank_hit_way[bank]),
         .alloc_write(bank_alloc_write[bank]),
@@ -307,17 +324,103 @@ module abt_tag
         .head_line_va(line.head_line_va[bank]),
         .head_data_error(line.head_data_error[bank]),
         .head_tag_bad(line.head_tag_bad[bank]),
-        .meta_error(bank_meta_error[bank])
+        .any_pending(bank_pending[bank]),
+        .meta_count(bank_meta_count[bank])
     );
   end
 
-  // Events
+  // Clear point. Lookups stop a cycle after the request, and the clear waits until
+  // no entry is in the FIFO or the output register, no allocation is being handed
+  // over and no line is PENDING, so every true count is zero and no fill can land
+  // on a cleared line. A sub-pass that finished its lookups leaves first.
+  assign lookup_settled = lookup_valid_q && bank_need == '0;
+  assign clear_ok = drain_q && !clear_q && fifo_empty && !out_valid_q && !alloc_valid_q
+                    && !pending_q && !lookup_settled;
+  assign locked = |(bank_lookup & ~bank_hit & ~bank_victim_found & bank_pinned);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      served_q <= 1'b0;
+      go_seen_q <= 1'b0;
+      answered_q <= 1'b0;
+      self_q <= 1'b0;
+      drain_q <= 1'b0;
+      clear_q <= 1'b0;
+      done_q <= 1'b0;
+      pending_q <= 1'b0;
+      locked_q <= 1'b0;
+      lock_wait_q <= '0;
+    end else begin
+      drain_q <= ((ctrl.texel_inval_pending && !served_q) || self_q) && !clear_q;
+      clear_q <= clear_ok;
+      done_q <= ctrl.texel_inval_pending && served_q && (go_seen_q || ctrl.texel_inval_go)
+                && !done_q && !answered_q;
+      pending_q <= |bank_pending;
+      locked_q <= locked;
+
+      // The request stays pending for a few cycles after our answer. REG's go may come
+      // before or after our clear, and we answer once both have happened.
+      if (!ctrl.texel_inval_pending) begin
+        served_q   <= 1'b0;
+        go_seen_q  <= 1'b0;
+        answered_q <= 1'b0;
+      end else begin
+        served_q   <= served_q || clear_q;
+        go_seen_q  <= go_seen_q || ctrl.texel_inval_go;
+        answered_q <= answered_q || done_q;
+      end
+
+      if (!locked_q || drain_q) begin
+        lock_wait_q <= '0;
+      end else if (lock_wait_q != LOCK_WAIT_W'(LOCK_WAIT)) begin
+        lock_wait_q <= lock_wait_q + 1'b1;
+      end
+
+      if (clear_q) begin
+        self_q <= 1'b0;
+      end else if (lock_wait_q == LOCK_WAIT_W'(LOCK_WAIT)) begin
+        self_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ctrl.texel_inval_done = done_q;
+
+  // Events, counted per line and registered. Lost counts found together can exceed
+  // one cycle's event count, so the excess is carried over.
+  logic        [META_W-1:0] meta_backlog_q;
+  logic        [META_W-1:0] meta_total;
+  logic        [META_W-1:0] meta_sent;
+  err_count_t               err_next;
+  perf_count_t              perf_next;
+
   always_comb begin
-    err_event = '0;
-    err_event[CNT_TAG_PARITY] = EVENT_W'(|bank_parity_error);
-    err_event[CNT_META_ERROR] = EVENT_W'(|bank_meta_error);
-    perf_event = '0;
-    perf_event[PERF_HITS] = EVENT_W'(|bank_take);
-    perf_event[PERF_MISSES] = EVENT_W'(alloc_accept);
+    meta_total = meta_backlog_q;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      meta_total += META_W'(bank_meta_count[bank]);
+    end
+    meta_sent = (meta_total > META_W'((1 << EVENT_W) - 1)) ? META_W'((1 << EVENT_W) - 1)
+                                                           : meta_total;
+
+    err_next = '0;
+    perf_next = '0;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      err_next[CNT_TAG_PARITY] += EVENT_W'(bank_parity_error[bank]);
+      perf_next[PERF_HITS] += EVENT_W'(bank_take[bank]);
+    end
+    err_next[CNT_META_ERROR] = EVENT_W'(meta_sent);
+    perf_next[PERF_MISSES]   = EVENT_W'(alloc_accept);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      meta_backlog_q <= '0;
+      err_event <= '0;
+      perf_event <= '0;
+    end else begin
+      meta_backlog_q <= meta_total - meta_sent;
+      err_event <= err_next;
+      perf_event <= perf_next;
+    end
   end
 endmodule

@@ -10,7 +10,7 @@ module abt_tag_bank
 (
     input logic clk,
     input logic rst_n,
-    input logic inval,
+    input logic clear,
 
     // Tag compare for the next lookup
     input  logic [TAG_SET_W-1:0] compare_set,
@@ -28,6 +28,7 @@ module abt_tag_bank
     output logic                 lookup_parity_error,
     output logic                 victim_found,
     output logic [TAG_WAY_W-1:0] victim_way,
+    output logic                 lookup_pinned,
 
     // Reference taken by a hit
     input logic                 take_valid,
@@ -59,7 +60,9 @@ module abt_tag_bank
     output logic                                head_data_error,
     output logic                                head_tag_bad,
 
-    output logic meta_error
+    // Clear point inputs and error count
+    output logic                                   any_pending,
+    output logic [$clog2(TAG_SETS*TAG_WAYS+1)-1:0] meta_count
 );
   localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
   localparam int unsigned LINES = TAG_SETS * TAG_WAYS;
@@ -301,7 +304,7 @@ module abt_tag_bank
       for (int set = 0; set < TAG_SETS; set++) begin
         next_way_q[set] <= '0;
       end
-    end else if (inval) begin
+    end else if (clear) begin
       valid_q <= '0;
       xlate_q <= '0;
       data_error_q <= '0;
@@ -320,7 +323,7 @@ module abt_tag_bank
         count_code_q[release_index] <= {count_down_check, count_down_value};
       end
 
-      // An unreadable count keeps the line until the next invalidate
+      // An unreadable count keeps the line until the next clear point
       pinned_q <= pinned_q | count_lost;
 
       for (int index = 0; index < LINES; index++) begin
@@ -384,7 +387,35 @@ module abt_tag_bank
   assign head_data_error = data_error_q[head_index];
   assign head_tag_bad = valid_q[head_index] && ^{tag_q[head_index], tag_parity_q[head_index]};
 
-  assign meta_error = |(count_lost & ~pinned_q);
+  // Newly pinned lines, counted as META_ERROR a cycle later
+  logic [LINES-1:0] pinned_new_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pinned_new_q <= '0;
+    end else begin
+      pinned_new_q <= clear ? '0 : count_lost & ~pinned_q;
+    end
+  end
+
+  always_comb begin
+    meta_count = '0;
+    for (int index = 0; index < LINES; index++) begin
+      meta_count += $bits(meta_count)'(pinned_new_q[index]);
+    end
+  end
+
+  // Clear point inputs
+  always_comb begin
+    any_pending = 1'b0;
+    for (int index = 0; index < LINES; index++) begin
+      any_pending |= valid_q[index] && !state_bad[index] && state_q[index] == LINE_PENDING;
+    end
+    lookup_pinned = 1'b0;
+    for (int way = 0; way < TAG_WAYS; way++) begin
+      lookup_pinned |= pinned_q[line_index(lookup_set, TAG_WAY_W'(way))];
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker only

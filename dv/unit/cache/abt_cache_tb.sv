@@ -70,12 +70,15 @@ module abt_cache_tb
     input  logic [1:0]                    m_axi_rresp,
     input  logic                          m_axi_rlast,
     output logic                          miss_fault_valid,
-    output logic [ERR_COUNTERS-1:0]       miss_err,
+    output err_count_t                    miss_err,
 
+    // Invalidate as REG drives it, and event counts
+    input  logic                          texel_inval_pending,
     input  logic                          texel_inval_go,
-    output logic [ERR_COUNTERS-1:0]       tag_err,
-    output logic [ERR_COUNTERS-1:0]       data_err,
-    output logic [PERF_COUNTERS-1:0]      tag_perf
+    output logic                          texel_inval_done,
+    output err_count_t                    tag_err,
+    output err_count_t                    data_err,
+    output perf_count_t                   tag_perf
 );
   abt_stream_if #(.payload_t(subpass_t)) sub_in (.clk(clk), .rst_n(rst_n));
   abt_stream_if #(.payload_t(fp_entry_t)) tag_to_fifo (.clk(clk), .rst_n(rst_n));
@@ -110,7 +113,7 @@ module abt_cache_tb
   abt_xlate_if xlate (.clk(clk), .rst_n(rst_n));
   abt_axi_rd_if client (.clk(clk), .rst_n(rst_n));
   abt_stream_if #(.payload_t(fault_rec_t)) miss_fault (.clk(clk), .rst_n(rst_n));
-  logic [PERF_COUNTERS-1:0] miss_perf;
+  perf_count_t miss_perf;
 
   assign miss_line.alloc_valid = use_miss && line.alloc_valid;
   assign miss_line.alloc_slot = line.alloc_slot;
@@ -185,11 +188,14 @@ module abt_cache_tb
   );
 
   assign ctrl.cfg = '0;
-  assign ctrl.texel_inval_pending = 1'b0;
+  assign ctrl.texel_inval_pending = texel_inval_pending;
+  assign texel_inval_done = ctrl.texel_inval_done;
   assign ctrl.desc_inval_pending = 1'b0;
   assign ctrl.texel_inval_go = texel_inval_go;
   assign ctrl.desc_inval_go = 1'b0;
   assign ctrl.tlb_inval_req = 1'b0;
+
+  logic fifo_empty;
 
   abt_tag u_tag (
       .clk(clk),
@@ -198,6 +204,7 @@ module abt_cache_tb
       .entry_out(tag_to_fifo),
       .line(line),
       .ctrl(ctrl),
+      .fifo_empty(fifo_empty),
       .err_event(tag_err),
       .perf_event(tag_perf)
   );
@@ -206,7 +213,8 @@ module abt_cache_tb
       .clk(clk),
       .rst_n(rst_n),
       .entry_in(tag_to_fifo),
-      .rd(fifo_to_data)
+      .rd(fifo_to_data),
+      .empty(fifo_empty)
   );
 
   abt_data u_data (

@@ -8,6 +8,10 @@ a latency (in any order), sets the line READY or ERROR and serves refetches one
 at a time, or the miss table itself in front of a Python translation and AXI
 read responder. Expected passes come from the line contents the bench chose and
 from the status rules of the specification, never from the design.
+
+A case fails at its first mismatch, and also when WATCHDOG_CYCLES cycles pass with
+work queued and no progress (a sub-pass taken, a pass, record, allocation, refetch,
+fill beat, state update, walk or AXI beat).
 """
 
 import random
@@ -20,6 +24,8 @@ import cache_types as ct
 LINE_BYTES = 128
 BEAT_BYTES = 64
 BANK_BYTES = 16
+# Longer than the tag stage's locked-set wait (1,024 cycles) plus a FIFO drain
+WATCHDOG_CYCLES = 3000
 
 
 def line_bytes(line_va):
@@ -158,6 +164,7 @@ class MemoryModel:
         self.walks = []
         self.bursts = []
         self.beat = None
+        self.last_beat_cycle = None
 
     def ppn(self, vpn):
         if vpn not in self.ppn_of:
@@ -200,6 +207,11 @@ class CacheBench:
         self.pending_flips = []
         self.next_quad = 0
         self.sent = 0
+        self.progress = 0
+        self.inval_pending = False
+        self.inval_go = None
+        self.inval_done = 0
+        self.issues = []
 
     # Stimulus
 
@@ -347,6 +359,12 @@ class CacheBench:
         return out, check_raw
 
     def check_pass(self, got):
+        before = len(self.mismatches)
+        self.compare_pass(got)
+        if len(self.mismatches) > before:
+            raise AssertionError("mismatch at cycle %d: %s" % (self.cycle, self.mismatches[before]))
+
+    def compare_pass(self, got):
         if not self.expected:
             self.mismatches.append(("unexpected pass", got["info"]["id"]))
             return
@@ -440,6 +458,7 @@ class CacheBench:
         dut.fill_half.value = 0
         dut.fill_data.value = 0
         dut.texel_inval_go.value = 0
+        dut.texel_inval_pending.value = 0
         dut.use_miss.value = int(self.real_miss)
         dut.xlate_req_ready.value = 0
         dut.xlate_rsp_valid.value = 0
@@ -476,6 +495,11 @@ class CacheBench:
                 return
             if spent > limit:
                 raise AssertionError("bench timed out with %d passes expected" % len(self.expected))
+            if self.done():
+                self.progress = self.cycle
+            elif self.cycle - self.progress > WATCHDOG_CYCLES:
+                raise AssertionError("no progress for %d cycles with %d passes expected"
+                                     % (WATCHDOG_CYCLES, len(self.expected)))
             await ReadOnly()
             self.sample()
 
@@ -498,6 +522,8 @@ class CacheBench:
         dut.alloc_spare.value = int(self.miss.alloc_spare())
         self.refetch_ready = not self.miss.refetch_busy
         dut.refetch_ready.value = int(self.refetch_ready)
+        dut.texel_inval_pending.value = int(self.inval_pending)
+        dut.texel_inval_go.value = int(self.inval_pending and self.inval_go == cycle)
 
         for flip in [item for item in self.pending_flips if item[0] <= cycle]:
             self.pending_flips.remove(flip)
@@ -511,6 +537,7 @@ class CacheBench:
         dut.fill_valid.value = 0
         dut.update_valid.value = 0
         if drive is not None:
+            self.progress = cycle
             slot = drive["slot"]
             if "fill" in drive:
                 half, line_va = drive["fill"]
@@ -564,9 +591,12 @@ class CacheBench:
         dut = self.dut
         memory = self.memory
         cycle = self.cycle
-        for index in range(14):
-            if (int(dut.miss_err.value) >> index) & 1:
-                self.errors[index] += 1
+        mask = (1 << ct.EVENT_W) - 1
+        miss_err = int(dut.miss_err.value)
+        for index in range(ct.ERR_COUNTERS):
+            self.errors[index] += (miss_err >> (index * ct.EVENT_W)) & mask
+        if int(dut.xlate_req_valid.value) or int(dut.m_axi_arvalid.value) or memory.beat is not None:
+            self.progress = cycle
         if int(dut.xlate_req_valid.value):
             memory.walks.append((cycle + self.rng.randint(*memory.walk_latency),
                                  int(dut.xlate_req_id.value), int(dut.xlate_req_vpn.value)))
@@ -579,6 +609,7 @@ class CacheBench:
         burst = memory.beat
         if burst is not None and int(dut.m_axi_rready.value):
             if burst["beat"] == 1:
+                memory.last_beat_cycle = cycle
                 memory.bursts.remove(burst)
                 if burst["id"] == 0x80 and self.miss.corrupt_refetches > 0:
                     # The miss table writes the beat one clock after taking it
@@ -595,28 +626,40 @@ class CacheBench:
         cycle = self.cycle
 
         # Events of this cycle
+        mask = (1 << ct.EVENT_W) - 1
         tag_err = int(dut.tag_err.value)
         data_err = int(dut.data_err.value)
         perf = int(dut.tag_perf.value)
-        for index in range(14):
-            if ((tag_err | data_err) >> index) & 1:
-                self.errors[index] += 1
-        for index in range(5):
-            if (perf >> index) & 1:
-                self.perf[index] += 1
+        for index in range(ct.ERR_COUNTERS):
+            shift = index * ct.EVENT_W
+            self.errors[index] += ((tag_err >> shift) & mask) + ((data_err >> shift) & mask)
+        for index in range(ct.PERF_COUNTERS):
+            self.perf[index] += (perf >> (index * ct.EVENT_W)) & mask
+        if int(dut.texel_inval_done.value):
+            # REG drops the request in the cycle after the answer
+            self.inval_done += 1
+            self.inval_pending = False
+            self.progress = cycle
+        if int(dut.u_data.issue.value):
+            self.issues.append(cycle)
 
         # Transfers on the coming edge
         if self.sub_driven:
             if int(dut.sub_ready.value):
                 self.subs.popleft()
                 self.sent += 1
+                self.progress = cycle
             else:
                 self.sub_stalled += 1
-        if self.pass_ready and int(dut.pass_valid.value):
-            self.passes.append(ct.unpack(ct.PASS_RAW, int(dut.pass_data.value)))
-            self.check_pass(self.passes[-1])
+        if int(dut.alloc_accept.value) or int(dut.refetch_accept.value):
+            self.progress = cycle
         if int(dut.fault_valid.value):
             self.faults.append(ct.unpack(ct.FAULT_REC, int(dut.fault_data.value)))
+            self.progress = cycle
+        if self.pass_ready and int(dut.pass_valid.value):
+            self.progress = cycle
+            self.passes.append(ct.unpack(ct.PASS_RAW, int(dut.pass_data.value)))
+            self.check_pass(self.passes[-1])
         if int(dut.alloc_accept.value):
             slot, line_va = int(dut.alloc_slot.value), int(dut.alloc_line_va.value)
             if self.real_miss:
@@ -633,6 +676,18 @@ class CacheBench:
                 self.miss.on_refetch(cycle, slot, line_va, va_bad)
         if self.real_miss:
             self.sample_memory()
+
+    async def invalidate(self, go_delay=1, limit=20000):
+        """Drives the invalidate as REG does: the request is held until the tag stage answers,
+        and go pulses once go_delay cycles after the request rises. Returns the cycles taken."""
+        start, done = self.cycle, self.inval_done
+        self.inval_pending = True
+        self.inval_go = self.cycle + 1 + go_delay
+        while self.inval_done == done:
+            await self.run(cycles=1)
+            assert self.cycle - start < limit, "the invalidate was never answered"
+        assert not self.inval_pending
+        return self.cycle - start
 
     def ref_counts(self):
         counts = {}

@@ -18,7 +18,7 @@ SUBPASS = [("mark", PASS_MARK), ("info", PASS_INFO), ("line_valid", 4),
 PASS_RAW = [("mark", PASS_MARK), ("info", PASS_INFO), ("xlate_fault", 1), ("fault_va", 48),
             ("texel", (TEXEL_REF, 16)), ("raw", (128, 16))]
 FAULT_REC = [("kind", 3), ("id", QUAD_ID), ("status", 3), ("parked", 1), ("park_slot", 4),
-             ("address", 48), ("desc_index", 16)]
+             ("address", 48)]
 
 STATUS_OK, STATUS_DESC_ERROR, STATUS_BUS_ERROR, STATUS_XLATE_FAULT, STATUS_DATA_ERROR = range(5)
 LINE_INVALID, LINE_PENDING, LINE_READY, LINE_ERROR = range(4)
@@ -35,6 +35,10 @@ CNT_REFETCH = 12
 CNT_META_ERROR = 13
 PERF_HITS = 2
 PERF_MISSES = 3
+ERR_COUNTERS = 14
+PERF_COUNTERS = 5
+# Every unit reports a count per counter and cycle, EVENT_W bits each
+EVENT_W = 5
 
 
 def width(kind):

@@ -254,7 +254,7 @@ async def double_bit_error_refetch(dut):
     fault = bench.faults[0]
     assert fault["kind"] == ct.FAULT_DATA and fault["address"] == line_va << 7
     assert fault["status"] == ct.STATUS_DATA_ERROR
-    assert fault["id"] == quad and fault["desc_index"] == quad["desc_index"]
+    assert fault["id"] == quad
 
     # The line is good again after a later refetch
     _, passes = bench.add_quad([[{0: line_va}]])
@@ -300,7 +300,6 @@ async def fifo_payload_error(dut):
     # Two lost payloads and one side word taken from its second copy
     assert bench.errors[ct.CNT_FIFO_DBE] == 3
     assert len(bench.faults) == 2 and all(item["address"] == 0 for item in bench.faults)
-    assert all(item["desc_index"] == item["id"]["desc_index"] for item in bench.faults)
 
 
 @cocotb.test()
@@ -362,9 +361,7 @@ async def refcount_errors(dut):
     assert len(bench.miss.allocs) == 2
     pinned = int(dut.u_tag.g_bank[0].u_bank.pinned_q.value)
     assert pinned == 1 << (bench.slot_of(line_va) & 63)
-    dut.texel_inval_go.value = 1
-    await bench.run(cycles=1)
-    dut.texel_inval_go.value = 0
+    await bench.invalidate()
     await bench.run(cycles=2)
     assert int(dut.u_tag.g_bank[0].u_bank.pinned_q.value) == 0
     finish(bench)
@@ -378,9 +375,7 @@ async def invalidate(dut):
     bench.add_null(bench.quad_id())
     await bench.run()
     await bench.run(cycles=5)
-    dut.texel_inval_go.value = 1
-    await bench.run(cycles=1)
-    dut.texel_inval_go.value = 0
+    await bench.invalidate()
     bench.add_quad([[{2: line_va}]])
     await bench.run()
     finish(bench)
@@ -603,7 +598,7 @@ async def data_flag_errors(dut):
     assert [item["id"] for item in bench.faults] == [first, last], bench.faults
     for item in bench.faults:
         assert item["kind"] == ct.FAULT_DATA and item["status"] == ct.STATUS_DATA_ERROR
-        assert item["address"] == lost << 7 and item["desc_index"] == item["id"]["desc_index"]
+        assert item["address"] == lost << 7
 
 
 def block_head(bench, line_va=0x0100):
@@ -748,4 +743,125 @@ async def miss_table_refetch_lost(dut):
     assert bench.miss_faults == 0 and len(bench.faults) == 1
     fault = bench.faults[0]
     assert fault["kind"] == ct.FAULT_DATA and fault["address"] == line_va << 7
-    assert fault["id"] == quad and fault["desc_index"] == quad["desc_index"]
+    assert fault["id"] == quad
+
+
+def lock_set_by_lost_counts(bench, rng, set_index, bank):
+    """Sixteen resident lines fill one set, then every count of the set is made unreadable."""
+    lines = []
+    for _ in range(16):
+        lines.append(line_in_set(rng, set_index, set(lines)))
+        bench.add_quad([[{bank: lines[-1]}]])
+    return lines
+
+
+def pin_lines(bench, lines):
+    for line_va in lines:
+        bench.flip_count(bench.slot_of(line_va), [0, 1])
+
+
+@cocotb.test()
+async def invalidate_with_sub_pass_stalled(dut):
+    """A sub-pass holding a hit waits at TAG on a set locked by lost counts; the invalidate
+    completes, the sub-pass gives back its hit and repeats its lookups, and its data is right."""
+    bench = await start(dut, 61)
+    rng = random.Random(62)
+    held = 0x0C0C0
+    bench.add_quad([[{1: held}]])
+    lines = lock_set_by_lost_counts(bench, rng, 2, 0)
+    await bench.run()
+    pin_lines(bench, lines)
+    new = line_in_set(rng, 2, set(lines))
+    bench.add_quad([[{0: new, 1: held}]])
+    bench.add_quad([[{1: held}]])
+    await bench.run(cycles=200)
+    assert bench.expected, "the sub-pass found a way in a locked set"
+    assert int(dut.u_tag.resolved_q.value) == 0b0010, "the sub-pass does not hold its hit"
+    allocs = len(bench.miss.allocs)
+    spent = await bench.invalidate()
+    dut._log.info("invalidate answered after %d cycles", spent)
+    await bench.run()
+    finish(bench)
+    assert bench.errors[ct.CNT_META_ERROR] == 16, bench.errors[ct.CNT_META_ERROR]
+    # Both lines are fetched again after the clear
+    assert sorted(va for _, _, va in bench.miss.allocs[allocs:]) == sorted([new, held])
+
+
+@cocotb.test()
+async def locked_set_clears_itself(dut):
+    """Without an invalidate, a set that stays locked by lost counts is cleared once the FIFO drains."""
+    bench = await start(dut, 63)
+    rng = random.Random(64)
+    lines = lock_set_by_lost_counts(bench, rng, 1, 3)
+    await bench.run()
+    pin_lines(bench, lines)
+    new = line_in_set(rng, 1, set(lines))
+    bench.add_quad([[{3: new, 0: 0x40}]])
+    start_cycle = bench.cycle
+    await bench.run()
+    finish(bench)
+    dut._log.info("locked sub-pass done after %d cycles", bench.cycle - start_cycle)
+    assert bench.inval_done == 0, "the tag stage answered an invalidate that was never asked"
+    assert bench.cycle - start_cycle > 1024
+    assert int(dut.u_tag.g_bank[3].u_bank.pinned_q.value) == 0
+
+
+@cocotb.test()
+async def invalidates_under_traffic(dut):
+    """Invalidates at random points of random traffic: every pass reads the line it asked for,
+    and no reference is left behind."""
+    bench = await start(dut, 65)
+    rng = random.Random(66)
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(60)]
+    bench.miss.latency = (4, 60)
+    bench.miss.alloc_rate = 0.8
+    bench.pass_rate = 0.8
+    random_quads(bench, rng, pool, 400)
+    answered = []
+    while not bench.done():
+        await bench.run(cycles=rng.randint(5, 120))
+        if not bench.done():
+            # go early, as REG does without waiting for quiet, or late, as when it waits
+            answered.append(await bench.invalidate(go_delay=rng.choice([0, 1, rng.randint(2, 80)])))
+    finish(bench)
+    dut._log.info("%d invalidates, answered within %d cycles", len(answered), max(answered))
+    assert len(answered) > 5 and bench.inval_done == len(answered)
+
+
+@cocotb.test()
+async def fill_to_read(dut):
+    """Cycles from the last R beat of a miss to the data-store read of the entry waiting for it."""
+    bench = await start(dut, 67, real_miss=True)
+    gaps = []
+    for index in range(8):
+        line_va = 0x31000 + 37 * index
+        bench.add_quad([[{index % 4: line_va}]])
+        await bench.run()
+        issue = bench.issues[-1]
+        last = bench.memory.last_beat_cycle
+        gaps.append(issue - last)
+    finish(bench)
+    dut._log.info("cycles from the last R beat to the read: %s", gaps)
+
+
+@cocotb.test()
+async def invalidate_with_full_fifo(dut):
+    """An invalidate while the FIFO is full and sub-passes with their references wait at the
+    tag stage's output: the clear waits until they have been written and read."""
+    bench = await start(dut, 68)
+    lines = {1: 0x900, 2: 0x941}
+    bench.pass_rate = 0.0
+    for _ in range(530):
+        bench.add_quad([[lines]])
+    await bench.run(cycles=800)
+    assert int(dut.u_fpfifo.full.value) == 1 and int(dut.u_tag.out_valid_q.value) == 1
+    task = cocotb.start_soon(bench.invalidate(go_delay=0))
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    assert bench.inval_done == 0, "the invalidate was answered with entries in the FIFO"
+    bench.pass_rate = 1.0
+    await task
+    await bench.run()
+    finish(bench)
+    # Both lines are allocated again after the clear
+    assert bench.inval_done == 1 and len(bench.miss.allocs) == 4
