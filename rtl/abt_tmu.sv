@@ -263,6 +263,8 @@ module abt_tmu
       .sub_out(addr_to_tag)
   );
 
+  logic fifo_empty;
+
   abt_tag u_tag (
       .clk(clk),
       .rst_n(rst_n),
@@ -270,6 +272,7 @@ module abt_tmu
       .entry_out(tag_to_fifo),
       .line(line),
       .ctrl(ctrl),
+      .fifo_empty(fifo_empty),
       .err_event(tag_err),
       .perf_event(tag_perf)
   );
@@ -278,7 +281,8 @@ module abt_tmu
       .clk(clk),
       .rst_n(rst_n),
       .entry_in(tag_to_fifo),
-      .rd(fifo_to_data)
+      .rd(fifo_to_data),
+      .empty(fifo_empty)
   );
 
   abt_miss u_miss (

@@ -13,6 +13,7 @@ module abt_regs_chk
     input logic                                     irq,
     input logic                                     quiet,
     input logic                                     tlb_inval_done,
+    input logic                                     texel_inval_done,
     input logic                                     texel_pending,
     input logic                                     desc_pending,
     input logic                                     tlb_pending,
@@ -41,14 +42,15 @@ module abt_regs_chk
   // Invalidates
   a_texel_go :
   assert property (@(posedge clk) disable iff (!rst_n) texel_go |-> ($past(
-      texel_pending && quiet
+      texel_pending
   ) && texel_pending));
   a_desc_go :
   assert property (@(posedge clk) disable iff (!rst_n) desc_go |-> ($past(
       desc_pending && quiet
   ) && desc_pending));
   a_texel_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) (texel_pending && !quiet) |=> texel_pending);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (texel_pending && !texel_inval_done) |=> texel_pending);
   a_desc_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (desc_pending && !quiet) |=> desc_pending);
   a_tlb_request :
@@ -89,6 +91,7 @@ bind abt_regs abt_regs_chk u_chk (
     .irq(irq),
     .quiet(quiet),
     .tlb_inval_done(tlb_inval_done),
+    .texel_inval_done(ctrl.texel_inval_done),
     .texel_pending(texel_pending),
     .desc_pending(desc_pending),
     .tlb_pending(tlb_pending),

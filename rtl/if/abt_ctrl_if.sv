@@ -20,6 +20,9 @@ interface abt_ctrl_if
   logic texel_inval_done;
   logic desc_inval_done;
 
+  // DSC to REG: a descriptor or sampler fetch or a prefetch hint is still outstanding
+  logic desc_busy;
+
   // TLB invalidate: the TLB drains its own walks and answers with done
   logic tlb_inval_req;
 
@@ -35,6 +38,7 @@ interface abt_ctrl_if
       output tlb_inval_req,
       input texel_inval_done,
       input desc_inval_done,
+      input desc_busy,
       input warps_idle
   );
   modport unit(
@@ -46,6 +50,7 @@ interface abt_ctrl_if
       input tlb_inval_req,
       output texel_inval_done,
       output desc_inval_done,
+      output desc_busy,
       output warps_idle
   );
 endinterface

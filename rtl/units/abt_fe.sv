@@ -155,7 +155,7 @@ module abt_fe
   assign pick_any = |eligible;
   assign pick_beat = pointer[pick_slot][BEAT_W-1:0];
   assign bank_blocked = ram_blocked_valid && (ram_blocked_bank == pick_beat[0]);
-  assign issue_enable = ctrl.cfg.enable && !ctrl.texel_inval_pending && !ctrl.desc_inval_pending
+  assign issue_enable = ctrl.cfg.enable && !ctrl.desc_inval_pending
                         && (({1'b0, out_count} + (OUT_COUNT_W+1)'(stage_valid)) < (OUT_COUNT_W+1)'(OUT_DEPTH));
   assign issue = issue_enable && pick_any && !bank_blocked;
 

@@ -158,9 +158,10 @@ module abt_regs
   assign ctrl.cfg.samp_count = samp_count;
 
   // Invalidates
-  // A texel or descriptor invalidate waits for quiet one cycle after its
-  // pending bit is set, so the FE has stopped issue by the time quiet is seen.
-  // The bit stays set until the unit answers that its cache is clear.
+  // A descriptor invalidate waits for quiet one cycle after its pending bit is
+  // set, so the FE has stopped issue by the time quiet is seen. The texel
+  // invalidate does not wait, because the tag stage finds its own clear point.
+  // Each bit stays set until the unit answers that its cache is clear.
   logic texel_pending;
   logic desc_pending;
   logic tlb_pending;
@@ -181,14 +182,14 @@ module abt_regs
       desc_started <= 1'b0;
       tlb_request <= 1'b0;
     end else begin
-      texel_go <= texel_pending && !texel_started && quiet;
+      texel_go <= texel_pending && !texel_started;
       desc_go <= desc_pending && !desc_started && quiet;
       tlb_request <= write_invalidate && pwdata[INVAL_TLB] && !tlb_pending;
 
       if (ctrl.texel_inval_done) begin
         texel_pending <= 1'b0;
         texel_started <= 1'b0;
-      end else if (texel_pending && quiet) begin
+      end else if (texel_pending) begin
         texel_started <= 1'b1;
       end else if (write_invalidate && pwdata[INVAL_TEXEL]) begin
         texel_pending <= 1'b1;
@@ -325,7 +326,7 @@ module abt_regs
 
   always_comb begin
     status = '0;
-    status[0] = ctrl.warps_idle && quiet;
+    status[0] = ctrl.warps_idle && quiet && !ctrl.desc_busy;
     status[1] = faultq.count != '0;
     status[2] = faultq.overflow;
     status[3] = texel_pending || desc_pending || tlb_pending;

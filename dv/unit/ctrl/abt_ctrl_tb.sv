@@ -92,6 +92,7 @@ module abt_ctrl_tb
     output logic [PARK_SLOT_W-1:0]            fq_cmd_park_slot,
     input  logic                              regs_quiet,
     input  logic                              regs_warps_idle,
+    input  logic                              regs_desc_busy,
     output logic                              fe_warps_idle,
     input  logic                              tlb_inval_done,
     input  logic                              texel_inval_done,
@@ -260,6 +261,7 @@ module abt_ctrl_tb
   assign regs_ctrl.warps_idle = regs_warps_idle;
   assign regs_ctrl.texel_inval_done = texel_inval_done;
   assign regs_ctrl.desc_inval_done = desc_inval_done;
+  assign regs_ctrl.desc_busy = regs_desc_busy;
 
   assign faultq.head_valid = fq_head_valid;
   assign faultq.head = fault_rec_t'(fq_head);

@@ -81,7 +81,7 @@ class FeEnv:
                      "fe_desc_pending", "psel", "penable", "pwrite", "paddr", "pwdata",
                      "fq_head_valid", "fq_head", "fq_count", "fq_overflow", "fq_park_valid",
                      "fq_park_warp_slot", "fq_park_warp_id", "fq_park_beat", "fq_park_va",
-                     "regs_quiet", "regs_warps_idle", "tlb_inval_done", "texel_inval_done", "desc_inval_done",
+                     "regs_quiet", "regs_warps_idle", "regs_desc_busy", "tlb_inval_done", "texel_inval_done", "desc_inval_done",
                      "err_event", "perf_event"):
             getattr(dut, name).value = 0
         dut.quad_ready.value = 1
@@ -375,23 +375,21 @@ async def cancel_issues_null(dut):
 
 @cocotb.test()
 async def invalidate_stops_issue(dut):
-    """A pending texel or descriptor invalidate holds issue, and quiet shows nothing in flight."""
+    """A pending descriptor invalidate holds issue and quiet shows nothing in flight; a texel invalidate does not."""
     env = FeEnv(dut, seed=8)
     await env.reset()
     await env.tick(40)
     dut.fe_enable.value = 1
-    dut.fe_texel_pending.value = 1
+    dut.fe_desc_pending.value = 1
     env.send_warp(1)
     await env.tick(20)
     assert not env.issued
     assert int(dut.quiet.value) == 1
-    dut.fe_texel_pending.value = 0
-    dut.fe_desc_pending.value = 1
-    await env.tick(10)
-    assert not env.issued
     dut.fe_desc_pending.value = 0
+    dut.fe_texel_pending.value = 1
     await env.wait_issued(BEATS)
     assert int(dut.quiet.value) == 0
+    dut.fe_texel_pending.value = 0
 
 
 @cocotb.test()

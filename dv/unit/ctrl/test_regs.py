@@ -110,7 +110,7 @@ async def setup(dut):
                  "cmd", "cmd_slot", "fe_enable", "fe_texel_pending", "fe_desc_pending", "psel",
                  "penable", "pwrite", "paddr", "pwdata", "fq_head_valid", "fq_head", "fq_count",
                  "fq_overflow", "fq_park_valid", "fq_park_warp_slot", "fq_park_warp_id",
-                 "fq_park_beat", "fq_park_va", "regs_quiet", "regs_warps_idle", "tlb_inval_done",
+                 "fq_park_beat", "fq_park_va", "regs_quiet", "regs_warps_idle", "regs_desc_busy", "tlb_inval_done",
                  "texel_inval_done", "desc_inval_done", "err_event",
                  "perf_event"):
         getattr(dut, name).value = 0
@@ -155,6 +155,11 @@ async def reset_values(dut):
     dut.regs_warps_idle.value = 1
     dut.regs_quiet.value = 0
     assert await apb.read(STATUS) == 0
+    dut.regs_quiet.value = 1
+    dut.regs_desc_busy.value = 1
+    assert await apb.read(STATUS) == 0, "a descriptor fetch or prefetch in flight keeps IDLE low"
+    dut.regs_desc_busy.value = 0
+    assert await apb.read(STATUS) == 1
 
 
 @cocotb.test()
@@ -202,7 +207,7 @@ async def unmapped_addresses(dut):
 
 @cocotb.test()
 async def invalidates(dut):
-    """Texel and descriptor invalidates wait for quiet and pulse go once; TLB waits for done."""
+    """The descriptor invalidate waits for quiet, the texel one does not; each pulses go once. TLB waits for done."""
     apb = await setup(dut)
     texel_go = PulseCounter(dut, dut.texel_inval_go)
     desc_go = PulseCounter(dut, dut.desc_inval_go)
@@ -213,7 +218,7 @@ async def invalidates(dut):
     assert (await apb.read(STATUS)) & 0x8
     assert int(dut.texel_inval_pending.value) == 1 and int(dut.desc_inval_pending.value) == 1
     await ClockCycles(dut.clk, 10)
-    assert texel_go.count == 0 and desc_go.count == 0
+    assert texel_go.count == 1 and desc_go.count == 0
     await apb.write(INVALIDATE, 0x1)
     dut.regs_quiet.value = 1
     await ClockCycles(dut.clk, 5)
