@@ -1,10 +1,12 @@
-"""Per-lane sampling arithmetic, with a float64 filter beside the FP32 one for the accuracy bound."""
+"""Per-lane sampling arithmetic, with a float64 filter beside the exact one for the accuracy bound."""
 import math
 from dataclasses import dataclass, field
 
 from . import tables
 from .fp import (
+    FP16_NAN,
     f16_bits_to_float,
+    f16_ulp,
     f32_to_f16_bits,
     fadd,
     fix,
@@ -20,10 +22,13 @@ from .texture import (
     ADDR_CLAMP,
     ADDR_MIRROR,
     ADDR_WRAP,
+    BC_FORMATS,
+    RGBA8,
     MIP_LINEAR,
     MIP_NEAREST,
     VIEW_2D_ARRAY,
     VIEW_CUBE,
+    channel_denominators,
 )
 
 SAMPLE = 0
@@ -254,6 +259,8 @@ def seam(face, i, j, size):
 
 @dataclass
 class Texel:
+    """Channel values as the filter weighs them, and the exact values of the float64 path."""
+
     value: tuple
     exact: tuple
 
@@ -264,6 +271,60 @@ class LaneResult:
     exact: tuple = (0.0, 0.0, 0.0, 0.0)
     fp16: tuple = (0, 0, 0, 0)
     plan: LanePlan = field(default_factory=LanePlan)
+    sums: tuple = (0, 0, 0, 0)
+
+
+@dataclass
+class Tap:
+    """One tap: its weight v_k, its bilinear weight u_k for the float64 path, and its texel."""
+
+    weight: int
+    bilinear: int
+    texel: Texel
+    corner: bool = False
+
+
+class Accumulator:
+    """The exact sum A of one lane and channel, with its NaN and infinity flags."""
+
+    def __init__(self):
+        self.total = 0
+        self.nan = False
+        self.plus = False
+        self.minus = False
+
+    def add(self, weight, value):
+        if value != value:
+            self.nan = True
+        elif math.isinf(value):
+            if weight == 0:
+                self.nan = True
+            elif value > 0:
+                self.plus = True
+            else:
+                self.minus = True
+        else:
+            # exact in binary64: a 26-bit weight times a 24-bit significand
+            product = math.floor(weight * abs(value) * 2.0**24)
+            self.total += -product if value < 0 else product
+
+    def result(self, q):
+        """(value before rounding, FP16 bits) for the final scale Q = 3 * N * D."""
+        if self.nan or (self.plus and self.minus):
+            return math.nan, FP16_NAN
+        if self.plus:
+            return math.inf, 0x7C00
+        if self.minus:
+            return -math.inf, 0xFC00
+        if self.total == 0:
+            return 0.0, 0
+        magnitude = abs(self.total)
+        top = magnitude.bit_length() - 1
+        a = magnitude >> (top - 15) if top >= 15 else magnitude << (15 - top)
+        value = math.ldexp(a * tables.SCALE[q], top + tables.scale_shift(q) - 78)
+        if self.total < 0:
+            value = -value
+        return value, f32_to_f16_bits(value)
 
 
 class LaneSampler:
@@ -273,9 +334,11 @@ class LaneSampler:
         self.desc = desc
         self.samp = samp
         self.fetch = fetch
-        self.border = border
+        self.denominators = channel_denominators(desc.fmt, desc.srgb)
+        self.border = Texel(tuple(border[c] * self.denominators[c] for c in range(4)), border)
 
     def texel(self, layer, level, size_w, size_h, i, j, key):
+        """The texel at (i, j), or None for a cube corner texel, which the filter folds into the others."""
         desc, samp = self.desc, self.samp
         if desc.view != VIEW_CUBE:
             x = map_index(i, size_w, samp.address_u)
@@ -290,48 +353,39 @@ class LaneSampler:
         if inside_i or inside_j:
             face, x, y = seam(layer, i, j, size_w)
             return self.fetch(face, level, x, y, key)
-        ci = min(max(i, 0), size_w - 1)
-        cj = min(max(j, 0), size_h - 1)
-        own = self.fetch(layer, level, ci, cj, key + (0,))
-        face, x, y = seam(layer, i, cj, size_w)
-        col = self.fetch(face, level, x, y, key + (1,))
-        face, x, y = seam(layer, ci, j, size_w)
-        row = self.fetch(face, level, x, y, key + (2,))
-        value = tuple(fmul(fadd(fadd(own.value[c], col.value[c]), row.value[c]), tables.ONE_THIRD) for c in range(4))
-        exact = tuple((own.exact[c] + col.exact[c] + row.exact[c]) / 3 for c in range(4))
-        return Texel(value, exact)
+        return None
 
-    def level_value(self, geom, plan, s_fixed, t_fixed, level, key):
+    def level_taps(self, geom, plan, s_fixed, t_fixed, level, key):
+        """Taps of one probe at one level with their weights v_k (three times the bilinear weight)."""
         desc = self.desc
         size_w = max(1, desc.width >> level)
         size_h = max(1, desc.height >> level)
         u = (s_fixed * size_w) >> 16
         v = (t_fixed * size_h) >> 16
         if not plan.linear:
-            return self.texel(geom.layer, level, size_w, size_h, u >> 8, v >> 8, key + (0,))
+            texel = self.texel(geom.layer, level, size_w, size_h, u >> 8, v >> 8, key + (0,))
+            return [Tap(3 * 65536, 65536, texel)]
         u1 = u - 128
         v1 = v - 128
         i0, j0 = u1 >> 8, v1 >> 8
         alpha, beta = u1 & 255, v1 & 255
-        t00 = self.texel(geom.layer, level, size_w, size_h, i0, j0, key + (0,))
-        t10 = self.texel(geom.layer, level, size_w, size_h, i0 + 1, j0, key + (1,))
-        t01 = self.texel(geom.layer, level, size_w, size_h, i0, j0 + 1, key + (2,))
-        t11 = self.texel(geom.layer, level, size_w, size_h, i0 + 1, j0 + 1, key + (3,))
-        w00 = (256 - alpha) * (256 - beta) / 65536
-        w10 = alpha * (256 - beta) / 65536
-        w01 = (256 - alpha) * beta / 65536
-        w11 = alpha * beta / 65536
-        value = tuple(
-            fadd(
-                fadd(fmul(w00, t00.value[c]), fmul(w10, t10.value[c])),
-                fadd(fmul(w01, t01.value[c]), fmul(w11, t11.value[c])),
-            )
-            for c in range(4)
-        )
-        exact = tuple(
-            w00 * t00.exact[c] + w10 * t10.exact[c] + w01 * t01.exact[c] + w11 * t11.exact[c] for c in range(4)
-        )
-        return Texel(value, exact)
+        weights = [(256 - alpha) * (256 - beta), alpha * (256 - beta), (256 - alpha) * beta, alpha * beta]
+        places = [(i0, j0), (i0 + 1, j0), (i0, j0 + 1), (i0 + 1, j0 + 1)]
+        texels = [
+            self.texel(geom.layer, level, size_w, size_h, i, j, key + (tap,)) for tap, (i, j) in enumerate(places)
+        ]
+        corner = next((tap for tap, texel in enumerate(texels) if texel is None), None)
+        taps = []
+        for tap, texel in enumerate(texels):
+            if corner is None:
+                taps.append(Tap(3 * weights[tap], weights[tap], texel))
+            elif tap == corner:
+                # the float64 path still takes the corner as the average of the other three
+                exact = tuple(sum(texels[k].exact[c] for k in range(4) if k != corner) / 3 for c in range(4))
+                taps.append(Tap(0, weights[tap], Texel((0.0,) * 4, exact), corner=True))
+            else:
+                taps.append(Tap(3 * weights[tap] + weights[corner], weights[tap], texel))
+        return taps
 
     def sample(self, op, geom, lod, lane):
         desc, samp = self.desc, self.samp
@@ -342,30 +396,47 @@ class LaneSampler:
         ds, dt = (geom.dsdx, geom.dtdx) if plan.major_x else (geom.dsdy, geom.dtdy)
         count = 1 if op == SAMPLE_LOD else plan.count
         plan.count = count
-        total = None
-        total_exact = None
+        sums = [Accumulator() for _ in range(4)]
+        total_exact = [0.0] * 4
         for index in range(1, count + 1):
             s_probe = reduce(s_base + probe_offset(count, index, ds), samp.address_u, cube)
             t_probe = reduce(t_base + probe_offset(count, index, dt), samp.address_v, cube)
-            fine = self.level_value(geom, plan, s_probe, t_probe, plan.level, (index, 0, lane))
+            levels = [(plan.level, 256 - plan.frac if plan.blend else 256, 0)]
             if plan.blend:
-                coarse = self.level_value(geom, plan, s_probe, t_probe, plan.level + 1, (index, 1, lane))
-                keep = (256 - plan.frac) / 256
-                take = plan.frac / 256
-                value = tuple(fadd(fmul(fine.value[c], keep), fmul(coarse.value[c], take)) for c in range(4))
-                exact = tuple(fine.exact[c] * keep + coarse.exact[c] * take for c in range(4))
-            else:
-                value, exact = fine.value, fine.exact
-            if total is None:
-                total, total_exact = value, exact
-            else:
-                total = tuple(fadd(total[c], value[c]) for c in range(4))
-                total_exact = tuple(total_exact[c] + exact[c] for c in range(4))
-        out = tuple(fmul(total[c], tables.AVERAGE[count]) for c in range(4))
+                levels.append((plan.level + 1, plan.frac, 1))
+            for level, level_weight, coarse in levels:
+                taps = self.level_taps(geom, plan, s_probe, t_probe, level, (index, coarse, lane))
+                for tap in taps:
+                    if tap.corner:
+                        continue
+                    for c in range(4):
+                        sums[c].add(level_weight * tap.weight, tap.texel.value[c])
+                bilinear = self.float64_level(taps)
+                for c in range(4):
+                    total_exact[c] += bilinear[c] * level_weight / 256
+        values, bits = [], []
+        for c in range(4):
+            value, code = sums[c].result(3 * count * self.denominators[c])
+            values.append(value)
+            bits.append(code)
         out_exact = tuple(total_exact[c] / count for c in range(4))
-        return LaneResult(out, out_exact, tuple(f32_to_f16_bits(v) for v in out), plan)
+        return LaneResult(tuple(values), out_exact, tuple(bits), plan, tuple(acc.total for acc in sums))
+
+    @staticmethod
+    def float64_level(taps):
+        """Float64 value of one probe at one level, with the float64 bilinear weights."""
+        if len(taps) == 1:
+            return taps[0].texel.exact
+        return tuple(sum(tap.bilinear / 65536 * tap.texel.exact[c] for tap in taps) for c in range(4))
 
 
 def border_texel(samp):
-    value = tuple(f16_bits_to_float(samp.border[c]) for c in range(4))
-    return Texel(value, value)
+    """The border colour as FP16 values."""
+    return tuple(f16_bits_to_float(samp.border[c]) for c in range(4))
+
+
+def accuracy_bound(fmt, srgb, channel, exact):
+    """Allowed |h - f| of one result channel: one UNORM8 code, or 2 FP16 ULP of the float64 value."""
+    if (fmt == RGBA8 or fmt in BC_FORMATS) and not (srgb and channel < 3):
+        return 1 / 255
+    return 2 * f16_ulp(exact)

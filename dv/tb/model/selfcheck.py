@@ -5,13 +5,14 @@ import sys
 import time
 
 from . import tables
-from .fp import f16_bits_to_float, f16_ulp, f32_to_bits, f32_to_f16_bits, fadd, fmul, round_f32
+from .fp import f16_bits_to_float, f32_to_bits, f32_to_f16_bits, fadd, fmul, round_f32
 from .sample import (
     SAMPLE,
     SAMPLE_BIAS,
     SAMPLE_GRAD,
     SAMPLE_LOD,
     Geometry,
+    accuracy_bound,
     face_vector,
     log2_q88,
     map_index,
@@ -100,10 +101,9 @@ def check_tables():
     check(tables.T_LOG[0] == 0 and tables.T_LOG[64] == 150, "T_log values")
     for n in range(1, 17):
         check(log2_q88(float(n)) == tables.LOGK[n], f"LOGK[{n}]")
-    check(f32_to_bits(tables.ONE_THIRD) == 0x3EAAAAAB, "one third")
-    check(all(f32_to_bits(tables.UNORM8[v]) == f32_to_bits(v / 255) for v in range(256)), "UNORM8 equals float32(v/255)")
-    check(tables.AVERAGE[1] == 1.0 and tables.PROBE[1][1] == 0, "N = 1 tables")
+    check(tables.PROBE[1][1] == 0, "N = 1 table")
     check(tables.PROBE[3][1] == -16384 and tables.PROBE[3][3] == 16384, "P[3]")
+    check_filter_tables()
     for k in range(128):
         check(abs(tables.T_RCP_F32[k] * (1 + (2 * k + 1) / 256) - 1) < 2**-15, f"T_rcp {k}")
     # FP32 and FP16 conventions
@@ -114,6 +114,32 @@ def check_tables():
     check(f32_to_f16_bits(2.0**-25) == 0 and f32_to_f16_bits(1.5 * 2.0**-25) == 1, "FP16 denormal rounding")
     check(f32_to_f16_bits(math.nan) == 0x7E00, "FP16 NaN")
     check_conversions_against_numpy()
+
+
+def check_filter_tables():
+    # K(Q) in [2^15, 2^16) and never a tie
+    for n in range(1, 17):
+        for d in tables.DENOMINATORS:
+            q = 3 * n * d
+            k = tables.scale_shift(q)
+            check(2.0 ** (-k - 1) < q <= 2.0**-k, f"k({q})")
+            constant = tables.SCALE[q]
+            check(2**15 <= constant < 2**16, f"K({q}) = {constant}")
+            check((2 ** (16 - k) + q) % (2 * q) != 0, f"K({q}) is a tie")
+            check(abs(constant * q * 2.0**k / 2**15 - 1) <= 2.0**-16, f"K({q}) relative error")
+    # sRGB table: 13 significant bits, no entry near a tie, within 2^-13.1 relative
+    check(tables.SRGB[0] == 0.0 and tables.SRGB[255] == 1.0, "sRGB ends")
+    for code in range(1, 256):
+        exact = tables.srgb_linear(code / 255)
+        exponent = math.frexp(exact)[1] - 1
+        scaled = math.ldexp(exact, 12 - exponent) + 0.5
+        check(abs(scaled - round(scaled)) > 1e-6, f"sRGB {code} too close to a tie")
+        entry = tables.SRGB[code]
+        mantissa = math.ldexp(entry, 12 - exponent)
+        check(mantissa == int(mantissa) and mantissa <= 2**13, f"sRGB {code} has more than 13 bits")
+        check(abs(entry - exact) <= 2.0**-13.1 * exact, f"sRGB {code} relative error")
+        check(entry == math.ldexp(entry, 24) / 2**24 and math.ldexp(entry, 24) == int(math.ldexp(entry, 24)),
+              f"sRGB {code} not a multiple of 2^-24")
 
 
 def check_conversions_against_numpy():
@@ -231,9 +257,7 @@ def random_beat(rng, op, cube):
 
 
 def allowed_error(fmt, srgb, channel, exact):
-    if fmt in (RGBA8, BC1, BC2, BC3, BC4, BC5) and not (srgb and channel < 3):
-        return 1 / 255
-    return 2 * f16_ulp(exact)
+    return accuracy_bound(fmt, srgb, channel, exact)
 
 
 def check_accuracy(quads, seed):
@@ -266,6 +290,7 @@ def check_accuracy(quads, seed):
                 if lane is None:
                     continue
                 counts.add(lane.plan.count)
+                check(all(abs(total) < 2**80 for total in lane.sums), f"accumulator beyond 2^80: {lane.sums}")
                 for channel in range(4):
                     h = f16_bits_to_float(lane.fp16[channel])
                     f = lane.exact[channel]
@@ -301,13 +326,61 @@ def check_prediction():
         lane = prediction.data & ((1 << 64) - 1)
         for channel in range(4):
             code = (expected >> (8 * channel)) & 0xFF
-            check((lane >> (16 * channel)) & 0xFFFF == f32_to_f16_bits(tables.UNORM8[code]), f"texel {x},{y}")
+            seen = f16_bits_to_float((lane >> (16 * channel)) & 0xFFFF)
+            check(abs(seen - code / 255) <= 0.1 / 255, f"texel {x},{y} channel {channel}: {seen} for code {code}")
     # unmapped texture page faults, empty mask is a null quad
     memory.pages.clear()
     beat.lane_mask = 1
     check(model.predict(beat).status == 3, "translation fault")
     beat.lane_mask = 0
     check(model.predict(beat).status == OK and model.predict(beat).data == 0, "null quad")
+
+
+def single_texture_model(desc, samp, texels):
+    """A model over one texture whose texels (level, x, y) -> word are given, all others zero."""
+    memory = SparseMemory()
+    desc.base = 0x40000
+    _, stride = level_offsets(desc)
+    memory.write(desc.base, bytes(stride))
+    for (level, x, y), word in texels.items():
+        va, size = element_address(desc, 0, level, x, y)
+        memory.write(va, word.to_bytes(size, "little"))
+    memory.map(desc.base, desc.base, (stride + 4095) // 4096 * 4096)
+    memory.write(0x1000, desc.to_bytes())
+    memory.write(0x2000, samp.to_bytes())
+    return TmuModel(memory, Registers(0x1000, 1, 0x2000, 1))
+
+
+def check_review_cases():
+    # RGBA16F trilinear, frac 1, coarse alpha = beta = 1, coarse T11 = 16384 among 0.25
+    desc = Descriptor(fmt=RGBA16F, width=16, height=16, levels=2)
+    samp = Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR)
+    quarter = sum(0x3400 << (16 * c) for c in range(4))
+    texels = {(level, x, y): quarter for level, size in ((0, 16), (1, 8)) for x in range(size) for y in range(size)}
+    texels[(1, 4, 4)] = sum(0x7400 << (16 * c) for c in range(4))
+    coordinate = (3.5 + 1 / 256) / 8
+    beat = QuadBeat(op=SAMPLE_LOD, desc_index=0, samp_index=0, lane_mask=1, s=[coordinate] * 4, t=[coordinate] * 4,
+                    r=[0.0] * 4, lod=[1 / 256] * 4)
+    lane = single_texture_model(desc, samp, texels).predict(beat).lanes[0]
+    check(lane.plan.frac == 1 and lane.fp16 == (0x3404,) * 4, f"RGBA16F review case {lane.fp16} {lane.plan}")
+    check(lane.exact[0] == 0.25 + 2.0**-10 - 2.0**-26, f"RGBA16F review case float64 {lane.exact[0]!r}")
+    # R32F bilinear at alpha = 128 between 1.0 and -(1 - 2^-13 - 2^-20)
+    desc = Descriptor(fmt=R32F, width=16, height=16)
+    samp = Sampler(mag_linear=1, min_linear=1)
+    texels = {(0, 5, 7): f32_to_bits(1.0), (0, 6, 7): f32_to_bits(-(1.0 - 2.0**-13 - 2.0**-20)),
+              (0, 5, 8): f32_to_bits(7.0), (0, 6, 8): f32_to_bits(-3.0)}
+    beat = QuadBeat(op=SAMPLE_LOD, desc_index=0, samp_index=0, lane_mask=1, s=[6 / 16] * 4, t=[7.5 / 16] * 4,
+                    r=[0.0] * 4, lod=[0.0] * 4)
+    lane = single_texture_model(desc, samp, texels).predict(beat).lanes[0]
+    check(lane.fp16 == (0x0408, 0, 0, 0x3C00), f"R32F review case {lane.fp16}")
+    check(lane.sums[0] == 3 * 2**48 * (2**-14 + 2**-21) * 2**24 // 2**24, f"R32F review case sum {lane.sums[0]}")
+    # a zero weight on an infinite texel gives NaN, two signs of infinity give NaN, one gives that infinity
+    for words, expected in (((0, 0x7F800000), 0x7E00), ((0x47800000, 0xC7800000), 0x7E00),
+                            ((0x47800000, 0x3F800000), 0x7C00)):
+        texels = {(0, 5, 7): words[0], (0, 6, 7): words[1]}
+        beat.s = [5.5 / 16] * 4 if words[0] == 0 else [6 / 16] * 4
+        lane = single_texture_model(desc, samp, texels).predict(beat).lanes[0]
+        check(lane.fp16[0] == expected, f"R32F special {words}: {lane.fp16[0]:#06x}, expected {expected:#06x}")
 
 
 def check_encoding():
@@ -337,6 +410,7 @@ def main(argv):
     check_seams()
     check_encoding()
     check_prediction()
+    check_review_cases()
     counts, worst = check_accuracy(quads, seed=11)
     missing = set(range(1, 17)) - counts
     # a short run need not reach every probe count

@@ -2,30 +2,6 @@
 import math
 from fractions import Fraction
 
-from .fp import round_f32
-
-
-def nearest_f32(value):
-    """RNE binary32 of an exact rational (no double rounding)."""
-    value = Fraction(value)
-    if value == 0:
-        return 0.0
-    sign = -1.0 if value < 0 else 1.0
-    value = abs(value)
-    exponent = math.floor(math.log2(value.numerator) - math.log2(value.denominator))
-    # fix the estimate so that 2^exponent <= value < 2^(exponent + 1)
-    while Fraction(2) ** exponent > value:
-        exponent -= 1
-    while Fraction(2) ** (exponent + 1) <= value:
-        exponent += 1
-    scale = Fraction(2) ** (23 - exponent)
-    scaled = value * scale
-    whole = math.floor(scaled)
-    rest = scaled - whole
-    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and whole % 2 == 1):
-        whole += 1
-    return sign * float(Fraction(whole) / scale)
-
 
 # log2 of the mantissa, Q.8, decided exactly: 256*log2(1 + k/128) + 1/2 is never
 # within 1e-6 of an integer, which the self-check asserts
@@ -43,11 +19,6 @@ def _probe_offset(count, index):
 
 
 PROBE = {count: [None] + [_probe_offset(count, i) for i in range(1, count + 1)] for count in range(1, 17)}
-AVERAGE = {count: math.floor(Fraction(65536, count) + Fraction(1, 2)) / 65536 for count in range(1, 17)}
-
-UNORM8 = [nearest_f32(Fraction(v, 255)) for v in range(256)]
-UNORM10 = [nearest_f32(Fraction(v, 1023)) for v in range(1024)]
-UNORM2 = [nearest_f32(Fraction(v, 3)) for v in range(4)]
 
 
 def srgb_linear(c):
@@ -56,6 +27,33 @@ def srgb_linear(c):
     return ((c + 0.055) / 1.055) ** 2.4
 
 
-SRGB = [round_f32(srgb_linear(v / 255)) for v in range(256)]
+def _srgb_entry(code):
+    # linear value rounded to 13 significant bits
+    if code == 0:
+        return 0.0
+    value = srgb_linear(code / 255)
+    exponent = math.frexp(value)[1] - 1
+    return math.ldexp(math.floor(math.ldexp(value, 12 - exponent) + 0.5), exponent - 12)
 
-ONE_THIRD = 0.3333333432674408  # 0x3EAAAAAB
+
+SRGB = [_srgb_entry(code) for code in range(256)]
+
+# Channel denominators and the final scale Q = 3 * N * D
+DENOMINATORS = (1, 3, 255, 1023)
+
+
+def _ceil_log2(value):
+    return (value - 1).bit_length()
+
+
+def scale_shift(q):
+    """k(Q) = -ceil(log2 Q)."""
+    return -_ceil_log2(q)
+
+
+def _scale_constant(q):
+    # floor(2^(15 - k) / Q + 1/2), with k = -ceil(log2 Q)
+    return (2 ** (16 + _ceil_log2(q)) + q) // (2 * q)
+
+
+SCALE = {3 * n * d: _scale_constant(3 * n * d) for n in range(1, 17) for d in DENOMINATORS}

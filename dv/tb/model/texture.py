@@ -1,4 +1,5 @@
 """Descriptors, samplers, the texture memory layout and texel formats."""
+import math
 from dataclasses import dataclass
 
 from . import tables
@@ -286,20 +287,42 @@ def decode_bc(fmt, block, n):
     return (_alpha_texel(block & ((1 << 64) - 1), n), _alpha_texel(block >> 64, n), None, None)
 
 
-def _fill(channels):
-    defaults = (0.0, 0.0, 0.0, 1.0)
-    return tuple(defaults[c] if channels[c] is None else channels[c] for c in range(4))
+R32F_LIMIT = 2.0**16
+
+
+def channel_denominators(fmt, srgb):
+    """D of the R, G, B and A channels: UNORM channels enter as codes and are divided at the end."""
+    if fmt == RGBA8 or fmt in BC_FORMATS:
+        return (1, 1, 1, 255) if srgb else (255, 255, 255, 255)
+    if fmt == RGB10A2:
+        return (1023, 1023, 1023, 3)
+    return (1, 1, 1, 1)
+
+
+def _fill(channels, missing=(0.0, 0.0, 0.0, 1.0)):
+    return tuple(missing[c] if channels[c] is None else channels[c] for c in range(4))
+
+
+def _r32f(bits):
+    value = bits_to_f32(bits)
+    if value != value:
+        return value
+    value = ftz(value)
+    if abs(value) >= R32F_LIMIT:
+        return math.copysign(math.inf, value)
+    return value
 
 
 def convert_texel(fmt, srgb, raw, x, y, exact=False):
-    """Four FP32 channels of one texel, from the little-endian word of its element.
+    """Four channel values of one texel, from the little-endian word of its element.
 
-    With exact set the UNORM and sRGB values are the float64 quotients and functions
-    that the accuracy rule compares with.
+    These are the values x that the filter weighs: UNORM codes, sRGB table entries
+    and float values. With exact set they are the values of the float64 path instead:
+    UNORM quotients, the sRGB function, and R32F values without the infinity limit.
     """
     if fmt in BC_FORMATS:
         codes = decode_bc(fmt, raw, 4 * (y & 3) + (x & 3))
-        return _fill(unorm8_channels(codes, srgb, exact))
+        return _fill(unorm8_channels(codes, srgb, exact), (0.0, 0.0, 0.0, 1.0) if exact else (0.0, 0.0, 0.0, 255.0))
     if fmt == RGBA8:
         codes = tuple((raw >> (8 * c)) & 0xFF for c in range(4))
         return unorm8_channels(codes, srgb, exact)
@@ -307,13 +330,14 @@ def convert_texel(fmt, srgb, raw, x, y, exact=False):
         codes = ((raw & 0x3FF), (raw >> 10) & 0x3FF, (raw >> 20) & 0x3FF, (raw >> 30) & 3)
         if exact:
             return (codes[0] / 1023, codes[1] / 1023, codes[2] / 1023, codes[3] / 3)
-        return (tables.UNORM10[codes[0]], tables.UNORM10[codes[1]], tables.UNORM10[codes[2]], tables.UNORM2[codes[3]])
+        return tuple(float(code) for code in codes)
     if fmt == RG16F:
         return _fill((f16_bits_to_float(raw), f16_bits_to_float(raw >> 16), None, None))
     if fmt == RGBA16F:
         return tuple(f16_bits_to_float(raw >> (16 * c)) for c in range(4))
     if fmt == R32F:
-        return _fill((ftz(bits_to_f32(raw & 0xFFFFFFFF)), None, None, None))
+        value = ftz(bits_to_f32(raw & 0xFFFFFFFF)) if exact else _r32f(raw)
+        return _fill((value, None, None, None))
     raise ValueError(f"format {fmt}")
 
 
@@ -325,7 +349,7 @@ def unorm8_channels(codes, srgb, exact):
         elif srgb and channel < 3:
             out.append(tables.srgb_linear(code / 255) if exact else tables.SRGB[code])
         else:
-            out.append(code / 255 if exact else tables.UNORM8[code])
+            out.append(code / 255 if exact else float(code))
     return tuple(out)
 
 

@@ -97,6 +97,8 @@ class Prediction:
     lines: list = field(default_factory=list)
     desc: Descriptor = None
     samp: Sampler = None
+    # (probe, coarse, lane, tap, ...) -> (line VA, byte offset in the line, bytes) of every texel read
+    texels: dict = field(default_factory=dict)
 
 
 def _beat_field(beat, name, default=0):
@@ -162,10 +164,12 @@ class TmuModel:
         grad = [[clean_input(to_bits(v)) for v in lane] for lane in grad_in]
 
         touched = {}
+        texels = {}
 
         def fetch(layer, level, x, y, key):
             va, size = element_address(desc, layer, level, x, y)
             touched[key] = va & LINE_MASK & ((1 << 48) - 1)
+            texels[key] = (touched[key], va & ~LINE_MASK, size)
             pa = self.memory.translate(va)
             if pa is None:
                 return Texel((0.0,) * 4, (0.0,) * 4)
@@ -201,4 +205,56 @@ class TmuModel:
             prediction = error(FAULT_LINE_BUS, failed[0], BUS_ERROR, tuple(failed))
             prediction.lines = lines
             return prediction
-        return Prediction(OK, data, None, lanes, lines, desc, samp)
+        return Prediction(OK, data, None, lanes, lines, desc, samp, texels)
+
+
+# Counter expectations
+
+
+def pass_lines(prediction):
+    """The distinct lines of every pass in pass order, each in texel order."""
+    passes = {}
+    for key in sorted(prediction.texels):
+        line = prediction.texels[key][0]
+        lines = passes.setdefault(key[:2], [])
+        if line not in lines:
+            lines.append(line)
+    return [passes[key] for key in sorted(passes)]
+
+
+def pass_words(prediction):
+    """The data-store words (line VA, bank, word) that every pass reads, in pass order."""
+    passes = {}
+    for key in sorted(prediction.texels):
+        line, offset, size = prediction.texels[key]
+        words = passes.setdefault(key[:2], set())
+        for byte in range(offset, offset + size, 8):
+            words.add((line, byte >> 4, (byte >> 3) & 1))
+    return [passes[key] for key in sorted(passes)]
+
+
+class CacheCounters:
+    """PERF_HITS, PERF_MISSES and DATA_SBE of a run of quads on a cache that evicts nothing.
+
+    Every pass looks each of its lines up once, which holds when no pass splits a line
+    over two sub-passes. A word with a single-bit error counts once for every pass
+    that reads it.
+    """
+
+    def __init__(self, resident=()):
+        self.resident = set(resident)
+        self.corrected = set()
+        self.hits = 0
+        self.misses = 0
+        self.single_bit = 0
+
+    def run(self, prediction):
+        for lines in pass_lines(prediction):
+            for line in lines:
+                if line in self.resident:
+                    self.hits += 1
+                else:
+                    self.misses += 1
+                    self.resident.add(line)
+        for words in pass_words(prediction):
+            self.single_bit += len(words & self.corrected)
