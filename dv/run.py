@@ -12,6 +12,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TB = ROOT / "dv" / "tb"
 UNIT = ROOT / "dv" / "unit"
+COVERAGE_DATA = "coverage.dat"
+COVER_POINTS = "cover_points.json"
 
 
 def file_list(*names):
@@ -60,7 +62,7 @@ def run_parallel(run_one, items, jobs):
     return outcomes
 
 
-def run_top(build, selected, seed, jobs):
+def run_top(build, selected, seed, jobs, coverage=False):
     from cocotb_tools.runner import get_runner
 
     runner = get_runner("verilator")
@@ -84,7 +86,8 @@ def run_top(build, selected, seed, jobs):
                 "--x-initial", "unique",
                 "-j", str(os.cpu_count() or 2),
                 "--public-flat-rw",
-            ],
+            ]
+            + (["--coverage-line"] if coverage else []),
             log_file=build_dir / "build.log",
         )
     except Exception as error:  # a bench that does not build is a failure
@@ -98,6 +101,9 @@ def run_top(build, selected, seed, jobs):
         xml.unlink(missing_ok=True)
         test_dir = build_dir / "run" / module
         test_dir.mkdir(parents=True, exist_ok=True)
+        # Counts of an earlier run must not add to this one
+        for stale in (COVERAGE_DATA, COVER_POINTS):
+            (test_dir / stale).unlink(missing_ok=True)
         try:
             # Runner objects keep per-run state, so every thread takes its own copy
             copy.deepcopy(runner).test(
@@ -107,7 +113,11 @@ def run_top(build, selected, seed, jobs):
                 test_dir=test_dir,
                 results_xml=str(xml),
                 seed=seed,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                plusargs=[
+                    "+verilator+rand+reset+2",
+                    f"+verilator+seed+{seed}",
+                    f"+verilator+coverage+file+{test_dir / COVERAGE_DATA}",
+                ],
                 log_file=build_dir / f"{module}.log",
             )
         except Exception as error:
@@ -120,15 +130,21 @@ def run_top(build, selected, seed, jobs):
     return run_parallel(run_module, modules, jobs)
 
 
-def run_unit(build, selected, jobs):
+def run_unit(build, selected, jobs, coverage=False):
     benches = sorted(p for p in UNIT.iterdir() if (p / "Makefile").exists())
     benches = [b for b in benches if not selected or any(s in b.name for s in selected)]
 
     def run_bench(bench):
         xml = build / f"unit_{bench.name}.xml"
         xml.unlink(missing_ok=True)
-        env = dict(os.environ, COCOTB_RESULTS_FILE=str(xml), SIM_BUILD=str(build / f"unit_{bench.name}"))
+        sim_build = build / f"unit_{bench.name}"
+        env = dict(os.environ, COCOTB_RESULTS_FILE=str(xml), SIM_BUILD=str(sim_build))
         env["PATH"] = f"{Path(sys.executable).parent}:{env['PATH']}"
+        if coverage:
+            # The bench Makefiles add their own options to these
+            env["EXTRA_ARGS"] = f"{env.get('EXTRA_ARGS', '')} --coverage-line".strip()
+            env["PLUSARGS"] = f"{env.get('PLUSARGS', '')} +verilator+coverage+file+{sim_build / COVERAGE_DATA}".strip()
+            (sim_build / COVERAGE_DATA).unlink(missing_ok=True)
         log = build / f"unit_{bench.name}.log"
         with open(log, "w") as handle:
             status = subprocess.run(["make", "-C", str(bench)], env=env, stdout=handle, stderr=subprocess.STDOUT)
@@ -148,15 +164,18 @@ def main():
     parser.add_argument("--skip-unit", action="store_true")
     parser.add_argument("--skip-top", action="store_true")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    parser.add_argument(
+        "--coverage", action="store_true", help="build with line and branch coverage and write coverage.dat per run"
+    )
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     outcomes = []
     if not args.skip_unit:
-        outcomes += run_unit(build, args.only, args.jobs)
+        outcomes += run_unit(build, args.only, args.jobs, args.coverage)
     if not args.skip_top:
-        outcomes += run_top(build, args.only, args.seed, args.jobs)
+        outcomes += run_top(build, args.only, args.seed, args.jobs, args.coverage)
 
     listed = known_failures()
     passed = failed = unexpected = 0

@@ -1,52 +1,47 @@
-"""Top-level environment: agents, reference model, scoreboard and register access."""
+"""Top-level environment: a pyuvm test and environment with agents, reference model, scoreboard and coverage."""
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.apb import Apb4Bus, ApbMaster
+from pyuvm import (
+    ConfigDB,
+    ObjectionHandler,
+    uvm_build_phase,
+    uvm_connect_phase,
+    uvm_end_of_elaboration_phase,
+    uvm_env,
+    uvm_factory,
+    uvm_root,
+    uvm_run_phase,
+    uvm_start_of_simulation_phase,
+    uvm_test,
+)
 
 from model.tmu import BUS_ERROR, FAULT_LINE_BUS, Record, Registers, TmuModel
 
+from . import coverage
+from .agents import ApbAgent, L2Responder, MmuResponder, ScoreboardComponent, ShaderAgent
 from .clock_reset import CycleCounter, Watchdog, reset, start_clock
+from .coverage import CoverageCollector
 from .layout import Layout
-from .memory import L2Memory
-from .mmu import PAGE_4K, MmuModel
+from .mmu import PAGE_4K
+# Tests take the register offsets from here
+from .registers import *  # noqa: F401,F403
 from .scoreboard import EnvMemory, Scoreboard
-from .shader import ShaderDriver, ResultMonitor
+from .sequences import QuadSequence, WarpSequence
 
-# Register offsets
-REG_ID = 0x000
-REG_CTRL = 0x004
-REG_STATUS = 0x008
-REG_DESC_BASE_LO = 0x010
-REG_DESC_BASE_HI = 0x014
-REG_DESC_COUNT = 0x018
-REG_SAMP_BASE_LO = 0x020
-REG_SAMP_BASE_HI = 0x024
-REG_SAMP_COUNT = 0x028
-REG_INVALIDATE = 0x030
-REG_IRQ_STATUS = 0x040
-REG_IRQ_ENABLE = 0x044
-REG_IRQ_CLEAR = 0x048
-REG_FAULTQ_STATUS = 0x050
-REG_FAULTQ_POP = 0x054
-REG_FAULTQ_HEAD0 = 0x058
-REG_FAULTQ_HEAD1 = 0x05C
-REG_FAULTQ_HEAD2 = 0x060
-REG_PARK_CMD = 0x080
-REG_PARK_VALID = 0x084
-REG_ERR_COUNT = 0x200
-REG_COUNTER_IRQ_ENABLE = 0x280
-REG_PERF_CYCLES = 0x300
-REG_PERF_QUADS = 0x304
-REG_PERF_HITS = 0x308
-REG_PERF_MISSES = 0x30C
-REG_PERF_RBEATS = 0x310
-
-ID_VALUE = 0x41425401
-
-CNT_BUS_ERROR = 8
-CNT_XLATE_FAULT = 9
-CNT_DESC_ERROR = 10
-CNT_FAULTQ_OVERFLOW = 11
+DEFAULT_OPTIONS = dict(
+    seed=1,
+    latency=20,
+    jitter=0,
+    interleave=True,
+    arready_chance=1.0,
+    walk_latency=30,
+    walk_jitter=10,
+    mmu_ready_chance=1.0,
+    pause_chance=0.0,
+    buffer_depth=16,
+    credit_chance=1.0,
+    watchdog_cycles=5000,
+)
 
 
 def park_info(slot):
@@ -79,40 +74,69 @@ class FaultRecord:
         )
 
 
-class TmuEnv:
-    def __init__(
-        self,
-        dut,
-        seed=1,
-        latency=20,
-        jitter=0,
-        interleave=True,
-        arready_chance=1.0,
-        walk_latency=30,
-        walk_jitter=10,
-        mmu_ready_chance=1.0,
-        pause_chance=0.0,
-        buffer_depth=16,
-        credit_chance=1.0,
-        watchdog_cycles=5000,
-    ):
-        self.dut = dut
-        self.seed = seed
-        self.clock = CycleCounter(dut)
-        self.memory = L2Memory(dut, self.clock, latency, jitter, seed + 1, interleave, arready_chance)
-        self.mmu = MmuModel(dut, self.clock, walk_latency, walk_jitter, seed + 2, mmu_ready_chance)
-        self.driver = ShaderDriver(dut, self.clock, pause_chance, seed + 3)
-        self.monitor = ResultMonitor(dut, self.clock, buffer_depth, credit_chance, seed + 4)
-        self.apb = ApbMaster(Apb4Bus.from_entity(dut), dut.clk, seednum=seed + 5)
-        self.apb.return_int = True
-        self.apb.log.setLevel("WARNING")
-        self.layout = Layout(self.memory, self.mmu, seed + 6)
+class TmuEnv(uvm_env):
+    """Agents of the five ports, the reference model, the scoreboard and the coverage collector.
+
+    The children are built depth first in the order below, so the pin-level models start
+    their coroutines as clock, L2, MMU, shader driver, result monitor, APB. Coroutines woken
+    by one clock edge run in that order, and the tests' cycle counts depend on it.
+    """
+
+    def __new__(cls, *args, **options):
+        # TmuEnv(dut, seed=..., ...) builds a whole fresh test and returns its environment
+        if args and not isinstance(args[0], str):
+            return build_test(args[0], **options).env
+        return super().__new__(cls)
+
+    def __init__(self, name, parent=None, **options):
+        if isinstance(name, str):
+            super().__init__(name, parent)
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.options = ConfigDB().get(self, "", "TMU_OPTIONS")
+        self.seed = self.options["seed"]
+        self.clock = CycleCounter(self.dut)
+        ConfigDB().set(self, "*", "CLOCK", self.clock)
+        self.l2 = L2Responder("l2", self)
+        self.mmu_agent = MmuResponder("mmu", self)
+        self.shader = ShaderAgent("shader", self)
+        self.apb_agent = ApbAgent("apb", self)
+        self.checker = ScoreboardComponent("scoreboard", self)
+        self.coverage = CoverageCollector("coverage", self)
+
+    def connect_phase(self):
+        dut = self.dut
+        self.memory = self.l2.memory
+        self.mmu = self.mmu_agent.mmu
+        self.driver = self.shader.driver.bfm
+        self.monitor = self.shader.monitor.bfm
+        self.apb = self.apb_agent.master
+        self.layout = Layout(self.memory, self.mmu, self.seed + 6)
         self.regs = Registers(self.layout.desc_base, 0, self.layout.samp_base, 0)
         self.model = TmuModel(EnvMemory(self.memory, self.mmu), self.regs)
-        self.watchdog = Watchdog(dut, watchdog_cycles)
+        self.watchdog = Watchdog(dut, self.options["watchdog_cycles"])
         self.watchdog.on_expire = self.dump
-        self.scoreboard = Scoreboard(dut, self.driver, self.monitor, self.model, self.watchdog)
+        self.scoreboard = Scoreboard(dut, self.driver, self.monitor, self.model, self.watchdog, subscribe=False)
+        self.checker.scoreboard = self.scoreboard
         self.credit_edges = []
+
+        # Analysis connections
+        self.shader.monitor.ap.connect(self.checker.analysis_export)
+        self.scoreboard.checked_listeners.append(
+            lambda beat, result, expected: self.checker.checked_port.write((beat, result, expected))
+        )
+        self.checker.checked_port.connect(self.coverage.results_export)
+        self.shader.driver.request_port.connect(self.coverage.request_export)
+        self.shader.monitor.credit_port.connect(self.coverage.credit_export)
+        self.l2.ap.connect(self.coverage.memory_export)
+        self.mmu_agent.ap.connect(self.coverage.walk_export)
+        self.apb_agent.monitor.ap.connect(self.coverage.apb_export)
+        self.coverage.outstanding = self.outstanding_by_warp
+
+    def outstanding_by_warp(self):
+        self.scoreboard._take_sent()
+        return {warp_id: len(queue) for warp_id, queue in self.scoreboard.queues.items() if queue}
 
     async def start(self, enable=True):
         dut = self.dut
@@ -134,6 +158,7 @@ class TmuEnv:
             await self.write(REG_CTRL, 1)
 
     async def reset(self, cycles=8):
+        self.coverage.reset_seen()
         self.driver.reset()
         self.monitor.reset()
         self.monitor.advertise = 0
@@ -219,7 +244,18 @@ class TmuEnv:
     # Traffic
 
     def send_warp(self, beats):
-        self.driver.send_warp(beats)
+        """Starts a sequence of one warp on the shader sequencer."""
+        self.run_sequence(WarpSequence("warp", [beats]))
+
+    def send_quads(self, quads, first_warp_id=0):
+        """Starts a sequence that packs beat() keyword dicts into warps."""
+        self.run_sequence(QuadSequence("quads", quads, first_warp_id))
+
+    def run_sequence(self, sequence):
+        # The driver counts the warps until they reach it, so wait_done sees them as busy
+        sequence.generation = self.driver.generation
+        self.driver.pending += sequence.warp_count()
+        cocotb.start_soon(sequence.start(self.shader.sequencer))
 
     async def wait_done(self, limit=200000):
         """Waits until every sent beat has its result, then lets the bus settle."""
@@ -235,6 +271,7 @@ class TmuEnv:
             self.dump()
             raise AssertionError(f"{self.scoreboard.outstanding} beats still without a result after {limit} cycles")
         await ClockCycles(self.dut.clk, 4)
+        coverage.flush()
 
     def dump(self):
         log = self.dut._log
@@ -243,6 +280,7 @@ class TmuEnv:
         log.info(f"{len(self.mmu.walk_log)} walks: {[(c, i, hex(v)) for c, i, v in self.mmu.walk_log[:12]]}")
 
     def check(self):
+        coverage.flush()
         if self.scoreboard.errors or self.scoreboard.outstanding:
             self.dump()
         self.scoreboard.check()
@@ -283,12 +321,52 @@ class TmuEnv:
             assert seen.address in allowed, f"record address {seen}, expected one of {[hex(a) for a in allowed]}"
 
 
+class TmuTest(uvm_test):
+    """Base test: the environment, started by a cocotb test that then drives it."""
+
+    def build_phase(self):
+        self.env = TmuEnv.create("env", self)
+
+
+# Phases up to run, run started in the background; the cocotb test is the run phase's body
+STARTING_PHASES = (
+    uvm_build_phase,
+    uvm_connect_phase,
+    uvm_end_of_elaboration_phase,
+    uvm_start_of_simulation_phase,
+    uvm_run_phase,
+)
+
+
+def build_test(dut, test=TmuTest, **options):
+    """A fresh test hierarchy under uvm_root, built, connected and running.
+
+    uvm_root is one object for the whole simulation, so the singletons and the children
+    left by an earlier cocotb test are cleared first, as pyuvm's run_test does.
+    """
+    unknown = set(options) - set(DEFAULT_OPTIONS)
+    assert not unknown, f"unknown environment options {sorted(unknown)}"
+    coverage.flush()
+    uvm_root.clear_singletons()
+    uvm_factory().clear_overrides()
+    root = uvm_root()
+    root.clear_children()
+    ObjectionHandler().clear()
+    ConfigDB().set(None, "*", "DUT", dut)
+    ConfigDB().set(None, "*", "TMU_OPTIONS", dict(DEFAULT_OPTIONS, **options))
+    root.uvm_test_top = uvm_factory().create_component_by_type(test, "", "uvm_test_top", root)
+    for phase in STARTING_PHASES:
+        root.running_phase = phase
+        phase.traverse(root.uvm_test_top)
+    return root.uvm_test_top
+
+
 async def start_env(dut, textures=(), samplers=(), seed=1, page=None, scatter=False, enable=True, **options):
     """An environment after reset with the given textures and samplers in its tables.
 
     Descriptors whose base is left at zero are placed in fresh mapped memory first.
     """
-    env = TmuEnv(dut, seed=seed, **options)
+    env = build_test(dut, seed=seed, **options).env
     await env.start(enable)
     for index, desc in enumerate(textures):
         if getattr(desc, "base", 1) == 0:

@@ -6,6 +6,8 @@ from cocotb.triggers import RisingEdge
 
 from model.sample import SAMPLE_LOD
 
+from .coverage import inject_hook
+
 BANKS = 8
 SLOTS = 256
 WORD_BITS = 72
@@ -17,6 +19,7 @@ CNT_DATA_SBE = 0
 CNT_DATA_DBE = 1
 CNT_TAG_PARITY = 2
 CNT_STATE_PARITY = 3
+CNT_DESC_PARITY = 5
 CNT_FIFO_DBE = 6
 CNT_REQ_DBE = 7
 CNT_REFETCH = 12
@@ -81,8 +84,13 @@ def handle_int(handle):
     return int(value) if value.is_resolvable else None
 
 
-def flip(handle, bits):
-    """Inverts the given bit positions of a RAM word or flop and returns the old value."""
+def flip(handle, bits, kind=None):
+    """Inverts the given bit positions of a RAM word or flop and returns the old value.
+
+    kind names the injected error for the coverage collector.
+    """
+    if kind is not None:
+        inject_hook(kind)
     old = handle_int(handle)
     if old is None:
         old = 0
@@ -144,7 +152,8 @@ class DataStore:
 
     def corrupt(self, bank, slot, word, bits):
         """Flips data bits of word 0 or 1 of one bank entry."""
-        flip(store_word(self.dut, bank, slot), [WORD_BITS * word + bit for bit in bits])
+        flip(store_word(self.dut, bank, slot), [WORD_BITS * word + bit for bit in bits],
+             "data_sbe" if len(bits) == 1 else "data_dbe")
 
     def corrupt_line(self, line, bits, banks=(0,), words=(0,)):
         """Flips bits in every copy of the line, returns the slots hit."""
@@ -273,15 +282,15 @@ async def lines_held_by(env, beats, settle=8, limit=400):
 
 
 def flip_state_parity(dut, bank, line):
-    flip(tag_bank(dut, bank).state_parity_q, [line])
+    flip(tag_bank(dut, bank).state_parity_q, [line], "state_parity")
 
 
 def flip_tag_parity(dut, bank, line):
-    flip(tag_bank(dut, bank).tag_parity_q, [line])
+    flip(tag_bank(dut, bank).tag_parity_q, [line], "tag_parity")
 
 
 def flip_count(dut, bank, line, bits):
-    flip(tag_bank(dut, bank).count_code_q[line], bits)
+    flip(tag_bank(dut, bank).count_code_q[line], bits, "count_error")
 
 
 class RateInjector:

@@ -52,6 +52,7 @@ class L2Memory(Memory):
         self.completed = []
         self.cycles = 0
         self.protocol_errors = []
+        self.listeners = []
         dut.m_axi_arready.value = 0
         dut.m_axi_rvalid.value = 0
         dut.m_axi_rid.value = 0
@@ -79,6 +80,10 @@ class L2Memory(Memory):
     def clear_errors(self):
         self.error_ranges.clear()
 
+    def publish(self, kind, burst):
+        for listener in self.listeners:
+            listener(kind, burst)
+
     def _resp_for(self, addr):
         for low, high, resp in self.error_ranges:
             if low <= addr < high:
@@ -92,6 +97,8 @@ class L2Memory(Memory):
             await RisingEdge(dut.clk)
             in_reset = dut.rst_n.value != 1
             if in_reset:
+                if self.pending:
+                    self.publish("reset", None)
                 self.pending.clear()
                 self.outstanding = 0
             if not in_reset and dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
@@ -112,8 +119,10 @@ class L2Memory(Memory):
             self.protocol_errors.append(f"AR id {arid:#x} address {addr:#x} not aligned")
         self._check_ar(arid, addr, beats)
         delay = self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
-        self.pending.append(Burst(arid, addr, beats, size, self.clock.now + delay, resp=self._resp_for(addr)))
+        burst = Burst(arid, addr, beats, size, self.clock.now + delay, resp=self._resp_for(addr))
+        self.pending.append(burst)
         self.ar_log.append((self.clock.now, arid, addr, beats))
+        self.publish("ar", burst)
         self.outstanding += 1
         self.max_outstanding = max(self.max_outstanding, self.outstanding)
 
@@ -124,7 +133,7 @@ class L2Memory(Memory):
         if arid <= 0x80:
             if beats != 2 or addr % 128:
                 self.protocol_errors.append(f"line AR id {arid:#x} address {addr:#x} beats {beats}")
-        elif 0xC0 <= arid <= 0xC3 or 0xC8 <= arid <= 0xCB:
+        elif 0xC0 <= arid <= 0xDF:
             if beats != 1:
                 self.protocol_errors.append(f"table AR id {arid:#x} beats {beats}")
         else:
@@ -166,6 +175,7 @@ class L2Memory(Memory):
                     self.completed.append((self.clock.now, current.arid, current.addr, current.resp))
                     self.pending.remove(current)
                     self.outstanding -= 1
+                    self.publish("r", current)
                     current = None
                 elif self.interleave:
                     current = None

@@ -36,6 +36,7 @@ class MmuModel:
         self.response_log = []
         self.max_outstanding = 0
         self.protocol_errors = []
+        self.listeners = []
         dut.mmu_req_ready.value = 0
         dut.mmu_rsp_valid.value = 0
         dut.mmu_rsp_id.value = 0
@@ -110,6 +111,8 @@ class MmuModel:
                 self.walk_log.append((self.clock.now, walk.walk_id, walk.vpn))
             if dut.mmu_rsp_valid.value == 1 and dut.mmu_rsp_ready.value == 1 and current is not None:
                 self.response_log.append((self.clock.now, current.walk_id, current.vpn))
+                for listener in self.listeners:
+                    listener(current, int(dut.mmu_rsp_fault.value))
                 current = None
             dut.mmu_req_ready.value = int(self.rng.random() < self.req_ready_chance)
             if current is None:

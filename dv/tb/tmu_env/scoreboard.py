@@ -35,7 +35,7 @@ class ExpectedRecord:
 # wait in one queue per warp id. A beat is predicted when its result arrives, from the
 # memory and page tables of that moment, so a test can map a page and replay a parked warp.
 class Scoreboard:
-    def __init__(self, dut, driver, monitor, model, watchdog=None, log_limit=10):
+    def __init__(self, dut, driver, monitor, model, watchdog=None, log_limit=10, subscribe=True):
         self.dut = dut
         self.driver = driver
         self.model = model
@@ -51,7 +51,10 @@ class Scoreboard:
         self.overrides = {}
         self.results = []
         self.mismatch_kinds = defaultdict(int)
-        monitor.listeners.append(self.on_result)
+        # every checked beat with its result and prediction
+        self.checked_listeners = []
+        if subscribe:
+            monitor.listeners.append(self.on_result)
 
     def reset(self):
         """Drops every beat in flight, as a reset of the block does."""
@@ -116,6 +119,8 @@ class Scoreboard:
             expected = self.model.predict(beat)
         beat.prediction = expected
         beat.result = result
+        for listener in self.checked_listeners:
+            listener(beat, result, expected)
         self.checked += 1
         self.by_status[result.status] += 1
         if result.status != expected.status:

@@ -70,6 +70,10 @@ class ShaderDriver:
         self.sent = []
         # (warp_id, beat) pairs held back until a test removes them
         self.blocked = set()
+        # warps handed to the sequencer and not yet queued here
+        self.pending = 0
+        self.generation = 0
+        self.listeners = []
         self.idle_drive()
         cocotb.start_soon(self._count_credits())
         cocotb.start_soon(self._drive())
@@ -90,6 +94,9 @@ class ShaderDriver:
         dut.req_grad.value = 0
 
     def reset(self):
+        # A warp still on its way through the sequencer belongs to the traffic before the reset
+        self.generation += 1
+        self.pending = 0
         self.credits = 0
         self.queue.clear()
 
@@ -97,9 +104,20 @@ class ShaderDriver:
         assert len(beats) == 8
         self.queue.append(list(beats))
 
+    def take(self, beats, generation):
+        """Queues a warp from the sequencer unless a reset came after it was sent."""
+        if generation != self.generation:
+            return
+        self.pending -= 1
+        self.send_warp(beats)
+
     @property
     def busy(self):
-        return bool(self.queue)
+        return bool(self.queue) or self.pending > 0
+
+    def publish(self, kind, beat=None):
+        for listener in self.listeners:
+            listener(kind, beat)
 
     async def _count_credits(self):
         while True:
@@ -117,6 +135,8 @@ class ShaderDriver:
             warp = self.queue[0]
             position = 8 - len(warp)
             if position == 0 and self.credits == 0:
+                if self.listeners:
+                    self.publish("credit_stall")
                 continue
             if (warp[0].warp_id, warp[0].beat) in self.blocked:
                 continue
@@ -128,6 +148,8 @@ class ShaderDriver:
             self._apply(beat)
             beat.accepted_cycle = self.clock.now
             self.sent.append(beat)
+            if self.listeners:
+                self.publish("beat", beat)
             if not warp:
                 self.queue.pop(0)
 
@@ -160,12 +182,16 @@ class ResultMonitor:
         self.listeners = []
         self.owed = 0
         self.advertise = 0
+        # the block's own result credit count as the port shows it
+        self.held = 0
+        self.credit_listeners = []
         dut.res_credit.value = 0
         cocotb.start_soon(self._collect())
         cocotb.start_soon(self._credit())
 
     def reset(self):
         self.owed = 0
+        self.held = 0
         self.advertise = self.buffer_depth
 
     async def _collect(self):
@@ -182,6 +208,10 @@ class ResultMonitor:
                 )
                 self.results.append(result)
                 self.owed += 1
+                self.held -= 1
+                if self.held == 0:
+                    for listener in self.credit_listeners:
+                        listener(result)
                 for listener in self.listeners:
                     listener(result)
 
@@ -197,3 +227,4 @@ class ResultMonitor:
                     self.owed -= 1
                     pulse = 1
             self.dut.res_credit.value = pulse
+            self.held += pulse

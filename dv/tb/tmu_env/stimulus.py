@@ -72,7 +72,6 @@ def warps_of(quads, first_warp_id=0, warp_ids=None):
 
 async def run_quads(env, quads, first_warp_id=0, limit=200000):
     """Sends the quads as warps, waits for every result and checks them."""
-    for beats in warps_of(quads, first_warp_id):
-        env.send_warp(beats)
+    env.send_quads(quads, first_warp_id)
     await env.wait_done(limit)
     env.check()
