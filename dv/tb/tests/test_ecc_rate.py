@@ -1,85 +1,363 @@
-"""Data-store errors injected at a fixed rate per word read, with the recovery time of every affected warp."""
+"""Data-store errors at a fixed rate per word read with every warp slot in use, and recovery from detection."""
+import math
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
-from model.sample import SAMPLE_LOD
-from model.texture import RGBA8, Descriptor, Sampler
+from model.sample import SAMPLE_GRAD, SAMPLE_LOD
+from model.texture import MIP_LINEAR, MIP_NONE, RGBA8, Descriptor, Sampler, element_address
 from tmu_env.env import start_env
 from tmu_env.inject import (
+    BANKS,
     CNT_DATA_DBE,
     CNT_DATA_SBE,
     CNT_REFETCH,
     RECOVERY_LIMIT,
+    REFETCH_ID,
     TIMING,
-    Line,
+    DataStore,
     RateInjector,
     counters,
-    warp_latency,
 )
 from tmu_env.mmu import PAGE_64K
 from tmu_env.stimulus import warp
 
-WARPS = 240
+WARPS = 5000
+# share of warps on tiles never read before, the rest reread the tiles of a small pool
+NEW_SHARE = 0.2
+POOL = 32
+MIN_DETECTIONS = 20
+# warps handed to the shader ahead of the one being accepted, so it never waits for stimulus
+AHEAD = 6
+WARP_SLOTS = 32
 
 
-def line_quad(desc, tile):
-    """Four bilinear lanes on the four 2x2 blocks at odd columns of one 8x4 tile.
+def tile_quad(desc, tile, trilinear):
+    """Four lanes on the four 2x2 blocks at odd columns of one 8x4 tile of level 0.
 
-    Between them the lanes read each of the line's sixteen 64-bit words once, so one
-    draw per word of the line is one draw per word read.
+    Between them the lanes read each of the tile's sixteen 64-bit words once. A
+    trilinear quad blends levels 0 and 1 at fraction 128 and also reads level 1.
     """
     tiles_x = desc.width // 8
     x0, y0 = 8 * (tile % tiles_x), 4 * (tile // tiles_x)
     corners = [(x0 + 1, y0), (x0 + 5, y0), (x0 + 1, y0 + 2), (x0 + 5, y0 + 2)]
     s = [(x + 1) / desc.width for x, _ in corners]
     t = [(y + 1) / desc.height for _, y in corners]
-    return dict(op=SAMPLE_LOD, s=s, t=t)
+    if trilinear:
+        return dict(op=SAMPLE_LOD, samp=1, s=s, t=t, lod=[0.5] * 4)
+    return dict(op=SAMPLE_LOD, samp=0, s=s, t=t)
+
+
+def words_read(desc, tile, trilinear):
+    """{line VA: set of (bank, word)} of the data-store words that tile_quad reads.
+
+    Level 0 is the whole tile. At level 1 the lanes sit at texel coordinates
+    x0/2 + 1 and x0/2 + 3 across and y0/2 + 0.5 and y0/2 + 1.5 down, so their
+    footprints cover columns x0/2 to x0/2 + 3 and rows y0/2 to y0/2 + 2, wrapped.
+    """
+    tiles_x = desc.width // 8
+    x0, y0 = 8 * (tile % tiles_x), 4 * (tile // tiles_x)
+    texels = [(0, x, y) for x in (x0 + 1, x0 + 2, x0 + 5, x0 + 6) for y in range(y0, y0 + 4)]
+    if trilinear:
+        width, height = desc.width // 2, desc.height // 2
+        texels += [(1, x % width, y % height) for x in range(x0 // 2, x0 // 2 + 4) for y in range(y0 // 2, y0 // 2 + 3)]
+    words = {}
+    for level, x, y in texels:
+        va, _ = element_address(desc, 0, level, x, y)
+        offset = va % 128
+        words.setdefault(va - offset, set()).add((offset // 16, offset % 16 // 8))
+    return words
+
+
+def held_slots(store, line, least=BANKS - 2):
+    """Slots that hold the line in at least the given number of banks.
+
+    An error injected earlier stays in the store until the line is refetched, so an
+    exact match would hide every line that already took a single-bit error.
+    """
+    banks = {}
+    for _, slot in store.slots_of(line):
+        banks[slot] = banks.get(slot, 0) + 1
+    return sorted(slot for slot, count in banks.items() if count >= least)
+
+
+def inject_words(injector, line, words, dirty):
+    """Draws for each word the quad reads of a resident line, returns the number of double-bit errors.
+
+    A word that still holds an earlier error is left alone, because two single-bit
+    errors in one word would make a double-bit error the rate does not ask for.
+    """
+    slots = None
+    doubles = 0
+    for bank, word in sorted(words):
+        bits = injector.draw()
+        if bits is None:
+            continue
+        if slots is None:
+            slots = held_slots(injector.store, line)
+        slots = [slot for slot in slots if (slot, bank, word) not in dirty]
+        for slot in slots:
+            injector.store.corrupt(bank, slot, word, bits)
+            dirty.add((slot, bank, word))
+        if slots:
+            doubles += len(bits) == 2
+            injector.singles += len(bits) == 1
+            injector.doubles += len(bits) == 2
+    return doubles
+
+
+class LandingInjector:
+    """Draws an error for every word read of a new line as the line lands, for any number of lines at once.
+
+    One watcher serves every line, because a coroutine per line polling the fill
+    port each cycle slows the run down. The timing is that of DataStore.on_landing.
+    """
+
+    def __init__(self, dut, injector):
+        self.port = dut.u_data.u_store
+        self.dut = dut
+        self.injector = injector
+        self.waiting = {}
+        self.singles = 0
+        self.doubles = 0
+        self.landed = 0
+        self.double_lines = []
+        # (slot, bank, word) holding an injected error until a fill rewrites it
+        self.dirty = set()
+
+    def add(self, line, va, words):
+        for half in range(2):
+            key = (half, int.from_bytes(bytes(line[64 * half : 64 * half + 64]), "little"))
+            self.waiting[key] = (va, [(bank, word) for bank, word in sorted(words) if bank // 4 == half])
+
+    def draw_half(self, slot, half, line):
+        va, words = line
+        for bank, word in words:
+            bits = self.injector.draw()
+            if bits is None:
+                continue
+            self.injector.store.corrupt(bank, slot, word, bits)
+            self.dirty.add((slot, bank, word))
+            if len(bits) == 2:
+                self.doubles += 1
+                self.double_lines.append(va)
+            else:
+                self.singles += 1
+
+    async def run(self):
+        due = []
+        while True:
+            await RisingEdge(self.dut.clk)
+            for slot, half, line in due:
+                self.draw_half(slot, half, line)
+            due = []
+            if self.port.fill_valid.value != 1:
+                continue
+            half = int(self.port.fill_half.value)
+            slot = int(self.port.fill_slot.value)
+            self.dirty -= {(slot, bank, word) for bank in range(4 * half, 4 * half + 4) for word in range(2)}
+            if not self.waiting:
+                continue
+            key = (half, int(self.port.fill_data.value))
+            # the refetch of a line writes the same data again, and must not be drawn for twice
+            line = self.waiting.pop(key, None)
+            if line is not None:
+                self.landed += 1
+                due.append((slot, half, line))
+
+
+def recoveries(env, warps):
+    """One (detection cycle, warp number, cycles to the warp's last result) per refetch.
+
+    Detection is the cycle before the refetch AR, and the affected warp is the warp of
+    the first quad in result order that uses the line and returns after the refetch data.
+    """
+    owner = {id(beat): number for number, beats in enumerate(warps) for beat in beats}
+    returned = sorted(
+        (beat for beats in warps for beat in beats if getattr(beat, "result", None) is not None),
+        key=lambda beat: beat.result.cycle,
+    )
+    out = []
+    for cycle, arid, addr, _ in env.memory.ar_log:
+        if arid != REFETCH_ID:
+            continue
+        done = min(
+            (end for end, done_id, done_addr, _ in env.memory.completed if done_id == arid and done_addr == addr and end > cycle),
+            default=None,
+        )
+        assert done is not None, f"the refetch at cycle {cycle} of PA {addr:#x} never completed"
+        va = env.line_va(addr)
+        users = [beat for beat in returned if beat.result.cycle > done and va in (beat.prediction.lines or ())]
+        assert users, f"no quad returned on line VA {va:#x} after its refetch at cycle {cycle}"
+        number = owner[id(users[0])]
+        detection = cycle - 1
+        last = max(beat.result.cycle for beat in warps[number])
+        out.append((detection, number, last - detection + 1))
+    return out
+
+
+def in_flight(warps, cycle):
+    """Warps accepted and not yet returned at the given cycle."""
+    count = 0
+    for beats in warps:
+        if beats[0].accepted_cycle < 0 or beats[0].accepted_cycle + 1 > cycle:
+            continue
+        if max(beat.result.cycle for beat in beats) >= cycle:
+            count += 1
+    return count
+
+
+async def wait_accepted(dut, beats):
+    while beats[0].accepted_cycle < 0:
+        await RisingEdge(dut.clk)
 
 
 @cocotb.test()
 async def test_data_error_rate(dut):
-    """Isolated warps, half on resident lines and half on new ones, with 1/1,000 single-bit and 1/10,000 double-bit errors per word read."""
+    """Streaming bilinear and trilinear warps on new and resident lines, 1/1,000 single-bit and 1/10,000 double-bit errors per word read."""
     rng = random.Random(206)
-    desc = Descriptor(fmt=RGBA8, width=512, height=512)
-    sampler = Sampler(mag_linear=1, min_linear=1)
-    env = await start_env(dut, [desc], [sampler], seed=206, page=PAGE_64K, **TIMING)
+    desc = Descriptor(fmt=RGBA8, width=512, height=512, levels=2)
+    samplers = [
+        Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_NONE),
+        Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR),
+    ]
+    env = await start_env(dut, [desc], samplers, seed=206, page=PAGE_64K, **TIMING)
     injector = RateInjector(dut, 207)
-    fresh = list(range(8 * WARPS))
-    recent = []
-    affected = []
-    slowest = 0
+    landing = LandingInjector(dut, injector)
+    cocotb.start_soon(landing.run())
+    fresh = list(range((desc.width // 8) * (desc.height // 4)))
+    rng.shuffle(fresh)
+    seen = set()
+    resident_doubles = []
+    # warps in flight keep the pool's lines locked, so an injected error is read before its line can go
+    pool = [fresh.pop() for _ in range(POOL)]
+    warps = []
+    new_warps = 0
     for number in range(WARPS):
-        fill = number % 2 == 0
-        tiles = [fresh.pop(0) for _ in range(8)] if fill else rng.sample(recent[-96:], 8)
-        beats = warp(number % 64, [line_quad(desc, tile) for tile in tiles])
-        lines = [Line(env, beat) for beat in beats]
-        (before,) = await counters(env, CNT_DATA_DBE)
-        tasks = []
-        for line in lines:
-            if fill:
-                tasks.append(cocotb.start_soon(injector.inject_landing(line.data)))
-            else:
-                injector.inject_line(line.data)
+        if number >= AHEAD:
+            await wait_accepted(dut, warps[number - AHEAD])
+        fill = number < POOL // 8 or (rng.random() < NEW_SHARE and len(fresh) >= 8)
+        if number < POOL // 8:
+            tiles = pool[8 * number : 8 * number + 8]
+        elif fill:
+            tiles = [fresh.pop() for _ in range(8)]
+        else:
+            tiles = rng.sample(pool, 8)
+        new_warps += int(fill)
+        kinds = [rng.random() < 0.5 for _ in tiles]
+        beats = warp(number % 64, [tile_quad(desc, tile, trilinear) for tile, trilinear in zip(tiles, kinds)])
+        for beat, tile, trilinear in zip(beats, tiles, kinds):
+            lines = env.model.predict(beat).lines
+            words = words_read(desc, tile, trilinear)
+            assert sorted(words) == sorted(lines), f"words read on {sorted(words)}, the model reads {lines}"
+            for va in lines:
+                data = bytes(env.memory.read(env.mmu.translate(va), 128))
+                if va in seen:
+                    if inject_words(injector, data, words[va], landing.dirty):
+                        resident_doubles.append(va)
+                else:
+                    landing.add(data, va, words[va])
+                    seen.add(va)
         env.send_warp(beats)
-        await env.wait_done(20000)
-        for task in tasks:
-            task.cancel()
-        latency = warp_latency(beats)
-        slowest = max(slowest, latency)
-        (after,) = await counters(env, CNT_DATA_DBE)
-        if after != before:
-            affected.append(latency)
-        if fill:
-            recent += tiles
+        warps.append(beats)
+    await env.wait_done(400000)
     env.check()
+
     sbe, dbe, refetch = await counters(env, CNT_DATA_SBE, CNT_DATA_DBE, CNT_REFETCH)
-    worst = max(affected, default=0)
+    times = recoveries(env, warps)
+    worst = max((time for _, _, time in times), default=0)
+    loads = [in_flight(warps, detection) for detection, _, _ in times]
+    first = min(beats[0].accepted_cycle for beats in warps) + 1
+    last = max(beat.result.cycle for beats in warps for beat in beats)
     dut._log.info(
-        f"METRIC max_error_warp_latency={worst} ({len(affected)} affected warps of {WARPS}, {injector.singles} single"
-        f" and {injector.doubles} double injections, DATA_SBE {sbe}, DATA_DBE {dbe}, REFETCH {refetch},"
-        f" slowest warp {slowest})"
+        f"{WARPS} warps ({new_warps} on new tiles) in {last - first + 1} cycles, {landing.landed} halves of new lines"
+        f" drawn for, single/double injections {injector.singles}/{injector.doubles} into resident lines and"
+        f" {landing.singles}/{landing.doubles} into new lines, DATA_SBE {sbe}, DATA_DBE {dbe}, REFETCH {refetch},"
+        f" {len(times)} refetch ARs, warps in flight at detection {min(loads, default=0)} to {max(loads, default=0)}"
     )
-    print(f"METRIC max_error_warp_latency={worst}")
-    assert injector.doubles >= 1 and affected, "no double-bit error was detected, the run shows nothing"
-    assert worst <= RECOVERY_LIMIT, f"an affected warp took {worst} cycles"
+    dut._log.info(f"recoveries (detection, warp, cycles): {times}")
+    refetched = {env.line_va(addr) for _, arid, addr, _ in env.memory.ar_log if arid == REFETCH_ID}
+    dut._log.info(
+        f"double-bit injections followed by a refetch of their line: {sum(va in refetched for va in resident_doubles)}"
+        f" of {len(resident_doubles)} resident, {sum(va in refetched for va in landing.double_lines)}"
+        f" of {len(landing.double_lines)} new"
+    )
+    dut._log.info(f"METRIC max_error_recovery_from_detection={worst} ({len(times)} detections, limit {RECOVERY_LIMIT})")
+    print(f"METRIC max_error_recovery_from_detection={worst}")
+    print(f"METRIC detected_double_bit_errors={dbe}")
+    assert dbe >= MIN_DETECTIONS, f"{dbe} double-bit errors detected, the run needs at least {MIN_DETECTIONS}"
+    assert len(times) == refetch, f"{len(times)} refetch ARs, REFETCH counts {refetch}"
+    assert worst <= RECOVERY_LIMIT, f"an affected warp took {worst} cycles from detection"
+
+
+def anisotropic_quad(desc, x, y):
+    """SAMPLE_GRAD with 16x anisotropy at lambda 0.5 (levels 0 and 1, 16 probes), lanes 16 texels apart."""
+    root = math.sqrt(2.0)
+    grad = [[16 * root / desc.width, 0.0, 0.0, 0.0, root / desc.height, 0.0] for _ in range(4)]
+    s = [(x + dx + 0.5) / desc.width for dx in (0, 16, 0, 16)]
+    t = [(y + dy + 0.5) / desc.height for dy in (0, 0, 16, 16)]
+    return dict(op=SAMPLE_GRAD, s=s, t=t, grad=grad)
+
+
+@cocotb.test()
+async def test_anisotropic_recovery(dut):
+    """16x anisotropic trilinear warps in every slot, errors on the first line of one warp and on two lines of another."""
+    desc = Descriptor(fmt=RGBA8, width=256, height=256, levels=4)
+    sampler = Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR, max_aniso=16)
+    env = await start_env(dut, [desc], [sampler], seed=208, page=PAGE_64K, **dict(TIMING, watchdog_cycles=20000))
+    store = DataStore(dut)
+    shared = [anisotropic_quad(desc, 40 + 2 * n, 40 + n) for n in range(8)]
+    # the lines of the shared quads are brought in first, so the stream runs on resident lines
+    env.send_warp(warp(0, shared))
+    await env.wait_done(100000)
+
+    # 32 or more warps follow each target, so every slot is busy when it is detected
+    singles, doubles = 6, 14
+    single = warp(1, [anisotropic_quad(desc, 150, 20)] + shared[1:])
+    double = warp(2, [anisotropic_quad(desc, 150, 150)] + shared[1:4] + [anisotropic_quad(desc, 20, 170)] + shared[5:])
+    counts = [len(env.model.predict(beat).lines) for beat in single]
+    targets = [
+        (single, 0, env.model.predict(single[0]).lines[0]),
+        (double, 0, env.model.predict(double[0]).lines[0]),
+        (double, 4, env.model.predict(double[4]).lines[0]),
+    ]
+    watchers = []
+    for _, _, va in targets:
+        data = bytes(env.memory.read(env.mmu.translate(va), 128))
+        watchers.append(cocotb.start_soon(store.corrupt_landing(data, [5, 37], limit=400000)))
+    warps = []
+    for number in range(48):
+        if number == singles:
+            beats = single
+        elif number == doubles:
+            beats = double
+        else:
+            beats = warp(3 + number, shared)
+        env.send_warp(beats)
+        warps.append(beats)
+    await env.wait_done(400000)
+    env.check()
+    for watcher in watchers:
+        assert watcher.done(), "a target line never landed in the data store"
+
+    dbe, refetch = await counters(env, CNT_DATA_DBE, CNT_REFETCH)
+    times = recoveries(env, warps)
+    loads = [in_flight(warps, detection) for detection, _, _ in times]
+    by_warp = {}
+    for detection, number, time in times:
+        by_warp.setdefault(number, []).append((detection, time))
+    one = max((time for _, time in by_warp.get(singles, [])), default=None)
+    two = max((time for _, time in by_warp.get(doubles, [])), default=None)
+    span = [max(beat.result.cycle for beat in beats) - beats[0].accepted_cycle for beats in warps]
+    dut._log.info(
+        f"lines per quad {counts}, DATA_DBE {dbe}, REFETCH {refetch}, detections (cycle, warp, cycles) {times},"
+        f" warps in flight at detection {loads}, warp spans {min(span)} to {max(span)} cycles"
+    )
+    dut._log.info(f"METRIC aniso_recovery_one_error={one} (reported, not bounded by {RECOVERY_LIMIT})")
+    dut._log.info(f"METRIC aniso_recovery_two_errors={two} (reported, not bounded by {RECOVERY_LIMIT})")
+    print(f"METRIC aniso_recovery_one_error={one}")
+    print(f"METRIC aniso_recovery_two_errors={two}")
+    assert one is not None, f"no refetch was traced to warp {singles}: {times}"
+    assert min(loads) >= WARP_SLOTS - 1, f"warps in flight at the detections {loads}, the case needs every slot busy"
+    assert two is not None and len(by_warp[doubles]) == 2, f"warp {doubles} should have two detections: {times}"

@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from model.sample import SAMPLE_GRAD, SAMPLE_LOD
 from model.texture import MIP_LINEAR, RGBA8, Descriptor, Sampler
 from model.tmu import DATA_ERROR, FAULT_DATA, FAULT_XLATE, XLATE_FAULT, Prediction, Record
+from tmu_env.coverage import event_hook
 from tmu_env.env import REG_INVALIDATE, REG_PARK_CMD, REG_PARK_VALID, start_env
 from tmu_env.inject import (
     ALL_WORDS,
@@ -324,6 +325,7 @@ async def test_invalidate_with_quad_stalled_at_tag(dut):
     (meta,) = await counters(env, CNT_META_ERROR)
     dut._log.info(f"{len(early)} results of the warp before the invalidate, META_ERROR {meta}")
     assert not early, "the quad found a way although every line was locked, the stall was not reached"
+    event_hook("locked_set")
     await env.write(REG_INVALIDATE, INVALIDATE_TEXEL_CACHE)
     written = env.clock.now
     for _ in range(2000):
@@ -424,7 +426,7 @@ async def test_fifo_payload_error_end_of_quad(dut):
     dut._log.info(f"payload entries written for beats 0 and 1: {written}")
     assert len(written) >= 3, f"{len(written)} payload entries written, expected the blocker and two passes"
     last = written[-1]
-    flip(payload.mem[last], [0, 1])
+    flip(payload.mem[last], [0, 1], "fifo_dbe")
     record = Record(FAULT_DATA, DATA_ERROR, 1, warp_id, 0, 0)
     env.scoreboard.expect(warp_id, 1, Prediction(DATA_ERROR, 0, record))
     await clear_counters(env, CNT_FIFO_DBE)
@@ -563,3 +565,200 @@ async def test_stalled_compare_keeps_bypass(dut):
         kills.append(tag_after > tag_mid)
     # a compare that stalls before it reads the bad parity may see the repaired way instead
     assert any(kills), "no lookup after the head found the bad parity, the case did not arise"
+
+
+# Texel cache clear point
+
+SET_WAYS = 16
+OWN_CLEAR_WAIT = 1024
+
+
+def set_of(va):
+    """Set of a line within its tag bank: the XOR fold of the 41-bit line address into two bits."""
+    line = va >> 7
+    folded = 0
+    while line:
+        folded ^= line & 3
+        line >>= 2
+    return folded
+
+
+def tile_va(desc, tx, ty):
+    return desc.base + 128 * (ty * ((desc.width + 7) // 8) + tx)
+
+
+def tile_texel_quad(desc, tx, ty, dx=2, dy=1, desc_index=0):
+    return dict(texel_quad(desc, 8 * tx + dx, 4 * ty + dy), desc=desc_index)
+
+
+def tiles_in_set(desc, parity, target, rows, count, pages_to_avoid=()):
+    """Tiles of one tag bank (tile row and column parity) whose lines fall into one set."""
+    found = []
+    for ty in rows:
+        if ty % 2 != parity[1]:
+            continue
+        for tx in range(parity[0], (desc.width + 7) // 8, 2):
+            va = tile_va(desc, tx, ty)
+            if set_of(va) == target and va >> 12 not in pages_to_avoid:
+                found.append((tx, ty))
+                if len(found) == count:
+                    return found
+    raise AssertionError(f"only {len(found)} tiles in set {target}")
+
+
+async def wait_invalidate(env, bits, limit=8000):
+    for _ in range(limit):
+        if not (await env.read(REG_INVALIDATE)) & bits:
+            return env.clock.now
+    raise AssertionError(f"INVALIDATE {bits:#x} still busy after {limit} reads")
+
+
+def walked(env, va):
+    return any(v == va >> 12 for _, _, v in env.mmu.walk_log)
+
+
+def assert_counts_clear(dut):
+    """After a clear point and with nothing in flight, every count word holds the code of zero."""
+    values = idle_counts(dut)
+    words = list(values.values())
+    zero = max(set(words), key=words.count)
+    odd = sorted(key for key, value in values.items() if value != zero)
+    assert zero is not None and not odd, f"count words other than {zero} after the clear: {odd[:8]}"
+
+
+@cocotb.test()
+async def test_invalidate_with_hit_held_at_tag(dut):
+    """An invalidate while a sub-pass waits at TAG holding a hit on a line: right results, no hang, no reference left.
+
+    Sixteen lines of one set are allocated behind slow walks, so their ways stay locked by real
+    references. A quad then reads a resident line in another tag bank (a hit) and a new line of
+    the locked set, so its sub-pass waits at TAG with the hit taken. The invalidate must wait for
+    the sixteen fills, clear the cache, and let the sub-pass make both lookups again.
+    """
+    env, big = await cache_env(dut, 308, watchdog_cycles=30000)
+    held_tile = (3, 2)
+    hit_tile = (4, 2)
+    await run_warp(env, warp(1, [tile_texel_quad(big, *hit_tile)] * 8))
+    env.check()
+    idle = idle_counts(dut)
+    hit_va = tile_va(big, *hit_tile)
+    target = set_of(tile_va(big, *held_tile))
+    pages = {hit_va >> 12}
+    lockers = tiles_in_set(big, (1, 0), target, range(10, 50), SET_WAYS, pages)
+    newcomer = tiles_in_set(big, (1, 0), target, range(56, 64), 1, {tile_va(big, *t) >> 12 for t in lockers})[0]
+    new_va = tile_va(big, *newcomer)
+    assert not any(tile_va(big, *t) >> 12 == new_va >> 12 for t in lockers)
+
+    # lanes 0 and 1 on the resident line (data bank 0), lanes 2 and 3 on the new line (data bank 2)
+    s = [(8 * hit_tile[0] + 0.5) / big.width] * 2 + [(8 * newcomer[0] + 0.5) / big.width] * 2
+    t = [(4 * hit_tile[1] + 0.5) / big.height] * 2 + [(4 * newcomer[1] + 1.5) / big.height] * 2
+    stalled = dict(op=SAMPLE_LOD, s=s, t=t)
+    assert env.model.predict(beat(0, 0, **stalled)).lines == [hit_va, new_va]
+
+    env.mmu.latency, env.mmu.jitter = 1500, 0
+    for number in range(2):
+        env.send_warp(warp(10 + number, [tile_texel_quad(big, *tile) for tile in lockers[8 * number : 8 * number + 8]]))
+    beats = warp(12, [stalled])
+    env.send_warp(beats)
+    await wait_accepted(dut, beats, settle=200)
+    held = held_now(dut, idle)
+    dut._log.info(f"set {target}: held lines {sorted(held)}")
+    groups = {}
+    for bank, index in held:
+        groups.setdefault((bank, index // SET_WAYS), []).append(index)
+    locked = [group for group, members in groups.items() if len(members) == SET_WAYS]
+    assert len(locked) == 1 and locked[0][1] == target, f"set {target} is not locked by sixteen lines: {sorted(held)}"
+    event_hook("locked_set")
+    hit_keys = [key for key in held if key[0] != locked[0][0]]
+    assert hit_keys, "the quad holds no hit in another tag bank, the case did not arise"
+    assert not walked(env, new_va), "the new line was allocated, the sub-pass did not wait at TAG"
+
+    await env.write(REG_INVALIDATE, INVALIDATE_TEXEL_CACHE)
+    written = env.clock.now
+    done = await wait_invalidate(env, INVALIDATE_TEXEL_CACHE)
+    await env.wait_done(30000)
+    env.mmu.latency = 30
+    env.check()
+    result = [r.cycle for r in env.monitor.results if r.warp_id == 12][0]
+    dut._log.info(f"invalidate written {written}, complete by {done}, stalled quad's result {result}")
+    assert walked(env, new_va), "the new line was never fetched"
+    assert_counts_clear(dut)
+
+
+@cocotb.test()
+async def test_bad_count_cleared_under_traffic(dut):
+    """An uncorrectable reference count on a line in use, then an invalidate under traffic, clears the lock."""
+    env, big = await cache_env(dut, 309, watchdog_cycles=20000)
+    tiles = [(tx, 6) for tx in range(8)]
+    await run_warp(env, warp(1, [tile_texel_quad(big, *tile) for tile in tiles]))
+    env.check()
+    idle = idle_counts(dut)
+    await clear_counters(env, CNT_META_ERROR)
+
+    # a slow line at the FIFO head keeps the traffic's lines held
+    env.mmu.latency, env.mmu.jitter = 400, 0
+    env.send_warp(warp(2, [tile_texel_quad(big, 20, 40)]))
+    for number in range(6):
+        env.send_warp(warp(3 + number, [tile_texel_quad(big, *tile) for tile in tiles]))
+    await ClockCycles(dut.clk, 120)
+    held = [key for key in held_now(dut, idle)]
+    assert held, "the traffic holds no line"
+    victim = held[0]
+    flip_count(dut, *victim, [2, 7])
+    dut._log.info(f"count of tag line {victim} given a double-bit error at {env.clock.now}, held {sorted(held)}")
+    await ClockCycles(dut.clk, 30)
+    for number in range(4):
+        env.send_warp(warp(9 + number, [tile_texel_quad(big, *tile) for tile in tiles]))
+    await ClockCycles(dut.clk, 20)
+    await env.write(REG_INVALIDATE, INVALIDATE_TEXEL_CACHE)
+    for number in range(4):
+        env.send_warp(warp(13 + number, [tile_texel_quad(big, *tile) for tile in reversed(tiles)]))
+    done = await wait_invalidate(env, INVALIDATE_TEXEL_CACHE)
+    await env.wait_done(30000)
+    env.mmu.latency = 30
+    env.check()
+    (meta,) = await counters(env, CNT_META_ERROR)
+    dut._log.info(f"invalidate complete by {done}, META_ERROR {meta}")
+    assert meta == 1, f"META_ERROR {meta}, expected one line found uncorrectable"
+    assert_counts_clear(dut)
+
+
+@cocotb.test()
+async def test_locked_set_clears_without_invalidate(dut):
+    """Every way of one set given an uncorrectable count: a quad on that set completes after the tag stage's own clear point."""
+    target_desc = Descriptor(fmt=RGBA8, width=256, height=256)
+    env, big = await cache_env(dut, 310, extra=[target_desc], watchdog_cycles=20000)
+    await run_quads_as_warps(env, warm_quads(big, 1024), 0)
+    env.check()
+    idle = idle_counts(dut)
+
+    # a probe line shows the tag bank and set that the quad's line will use
+    probe_tile = (5, 3)
+    probe_va = tile_va(target_desc, *probe_tile)
+    target = set_of(probe_va)
+    newcomer = tiles_in_set(target_desc, (1, 1), target, range(41, 64), 1, {probe_va >> 12})[0]
+    probe = warp(40, [tile_texel_quad(target_desc, *probe_tile, desc_index=1)])
+    env.send_warp(probe)
+    held = await wait_held(dut, idle, probe, settle=4)
+    await env.wait_done(20000)
+    env.check()
+    assert len(held) == 1 and held[0][1] // SET_WAYS == target, f"probe line held at {held}, set {target} expected"
+    bank = held[0][0]
+
+    await clear_counters(env, CNT_META_ERROR)
+    for way in range(SET_WAYS):
+        flip_count(dut, bank, SET_WAYS * target + way, [1, 6])
+    beats = warp(41, [tile_texel_quad(target_desc, *newcomer, desc_index=1)])
+    env.send_warp(beats)
+    await env.wait_done(20000)
+    env.check()
+    accepted = beats[0].accepted_cycle
+    result = [r.cycle for r in env.monitor.results if r.warp_id == 41][0]
+    (meta,) = await counters(env, CNT_META_ERROR)
+    dut._log.info(f"tag bank {bank} set {target}: accepted {accepted}, result {result}, META_ERROR {meta}")
+    assert result - accepted >= OWN_CLEAR_WAIT, "the quad found a way at once, the set was not locked"
+    assert meta == SET_WAYS, f"META_ERROR {meta}, expected {SET_WAYS} lines found uncorrectable"
+    assert_counts_clear(dut)
+    # the cache works as before
+    await run_quads_as_warps(env, warm_quads(big, 256), 42)
+    env.check()

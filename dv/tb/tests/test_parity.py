@@ -35,6 +35,8 @@ from tmu_env.stimulus import warp
 INV_TEXEL_CACHE = 1
 INV_TLB = 4
 NULL = dict(op=SAMPLE_LOD, mask=0)
+# descriptor 2 names texture 0 again, so that records show a descriptor index other than zero
+ALIAS = 2
 
 
 async def two_textures(dut, seed, **options):
@@ -43,7 +45,7 @@ async def two_textures(dut, seed, **options):
     samplers = [Sampler(), Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR)]
     settings = dict(TIMING)
     settings.update(options)
-    env = await start_env(dut, textures, samplers, seed=seed, **settings)
+    env = await start_env(dut, textures + [textures[0]], samplers, seed=seed, **settings)
     return env, textures
 
 
@@ -131,6 +133,8 @@ async def test_state_parity_reused_slot(dut):
     env.mmu.latency = 600
     cases = []
     for number, (x, y) in enumerate([(5, 3), (29, 22), (50, 47), (12, 60)]):
+        # two cases can share a page, so every case starts with its walk still to come
+        await env.invalidate(INV_TLB)
         beats = warp(40 + number, [texel_quad(desc, x, y)] * 8)
         line = Line(env, beats[0])
         held = await lines_held_by(env, beats)
@@ -178,7 +182,7 @@ async def payload_error(dut, seed, position, ram_name, bits, expect_error, every
     env, (desc, other) = await two_textures(dut, seed)
     blocker = Blocker(other)
     reset_counts = count_snapshot(dut)
-    await run_warp(env, warp(1, [trilinear_quad(desc, 40.5, 50.5), blocker.quad()]))
+    await run_warp(env, warp(1, [trilinear_quad(desc, 40.5, 50.5) | dict(desc=ALIAS), blocker.quad()]))
     ram = getattr(dut.u_fpfifo, ram_name)
     # three warps of misses ahead keep the quad's entries in the RAM, behind the FIFO's output buffer
     for number in range(3):
@@ -186,7 +190,7 @@ async def payload_error(dut, seed, position, ram_name, bits, expect_error, every
     assert await lines_held_by(env, None, settle=20), "the blocking quads hold no line"
     watch = RamWatch(dut, ram)
     task = watch.start(env.clock)
-    quad = trilinear_quad(desc, 20.5, 9.5)
+    quad = trilinear_quad(desc, 20.5, 9.5) | dict(desc=ALIAS)
     quads = [quad] + [NULL] * 7 if position == "first" else [NULL] * 7 + [quad]
     beats = warp(3, quads)
     number = 0 if position == "first" else 7
@@ -206,9 +210,9 @@ async def payload_error(dut, seed, position, ram_name, bits, expect_error, every
     assert order, "no footprint FIFO entry was written"
     index = order[0] if position == "first" else order[-1]
     for target in order if every_entry else [index]:
-        flip(ram.mem[target], bits)
+        flip(ram.mem[target], bits, "fifo_dbe" if len(bits) == 2 else None)
     if expect_error:
-        record = Record(FAULT_DATA, DATA_ERROR, number, 3, 0, 0)
+        record = Record(FAULT_DATA, DATA_ERROR, number, 3, 0, ALIAS)
         env.scoreboard.expect(3, number, Prediction(DATA_ERROR, 0, record))
     await env.wait_done(20000)
     env.check()
@@ -274,10 +278,11 @@ async def test_request_ram_errors(dut):
     env, (desc, other) = await two_textures(dut, 308)
     await run_warp(env, warp(1, [spread_quad(desc, 2 * n, 6) for n in range(8)]))
     await env.write(REG_CTRL, 0)
-    beats = warp(5, [spread_quad(desc, 4 * n, 10) for n in range(8)])
+    beats = warp(5, [spread_quad(desc, 4 * n, 10) | dict(desc=ALIAS) for n in range(8)])
     words = await request_ram_entries(env, beats)
-    flip(words[3], [0, 1])
+    flip(words[3], [0, 1], "req_dbe")
     flip(words[5], [2])
+    # a beat lost in the request RAM has no descriptor index, so its record carries zero
     env.scoreboard.expect(5, 3, Prediction(DATA_ERROR, 0, Record(FAULT_DATA, DATA_ERROR, 3, 5, 0, 0)))
     await env.write(REG_CTRL, 1)
     await env.wait_done(20000)
@@ -339,7 +344,7 @@ async def test_miss_entry_double_bit(dut):
     # After the AR the R beats take the slot from the entry's protected copy, not from its word
     word = dut.u_miss.entry_ref_q[entry]
     await ClockCycles(dut.clk, 50)
-    flip(word, [0, 1])
+    flip(word, [0, 1], "miss_entry_error")
     await ClockCycles(dut.clk, env.memory.latency - 60)
     dut._log.info(f"miss entry {entry} holds {handle_int(word):018x} just before the fill data arrives")
     record = Record(FAULT_DATA, DATA_ERROR, 0, 2, line.va, 0)

@@ -72,7 +72,39 @@ async def test_bilinear_throughput_16_textures(dut):
         f"METRIC quads_per_clock_16_textures={rate:.3f} ({8 * WARPS} quads in {cycles} cycles, target {BILINEAR_THRESHOLD})"
     )
     print(f"METRIC quads_per_clock_16_textures={rate:.3f}")
-    # reported only until the design reaches the target with 16 textures
+    assert rate >= BILINEAR_THRESHOLD, f"{rate:.3f} quads per clock with 16 textures, the target is {BILINEAR_THRESHOLD}"
+
+
+@cocotb.test()
+async def test_miss_latency(dut):
+    """Cycles from the acceptance of beat 0 to the AR of its line fill, with the tables, page and micro-TLB warm."""
+    desc = Descriptor(fmt=RGBA8, width=256, height=256)
+    samp = Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_NONE)
+    env = await start_env(dut, [desc], [samp], seed=64, page=PAGE_64K, **PERF)
+    # 64 texel rows fill a 64 KiB page, so quads 36 rows apart walk every page of the texture
+    env.send_warp(warp(0, [quad_at_texel(desc, 4, 36 * n) for n in range(8)]))
+    await env.wait_done(20000)
+    latencies = []
+    for number in range(8):
+        beats = warp(10 + number, [quad_at_texel(desc, 20 + 24 * number, 9 + 31 * number)] * 8)
+        lines = {env.mmu.translate(va) for va in env.model.predict(beats[0]).lines}
+        walks = len(env.mmu.walk_log)
+        ars = len(env.memory.ar_log)
+        env.send_warp(beats)
+        await env.wait_done(20000)
+        fills = [(cycle, addr) for cycle, arid, addr, _ in env.memory.ar_log[ars:] if arid < 0x80]
+        assert fills and fills[0][1] in lines, f"first fill {fills[:1]}, lines of beat 0 {[hex(a) for a in lines]}"
+        assert len(env.mmu.walk_log) == walks, "the micro-TLB was not warm"
+        latencies.append(fills[0][0] - (beats[0].accepted_cycle + 1))
+    env.check()
+    dut._log.info(f"METRIC beat0_to_miss_ar={min(latencies)} (cycles from acceptance to AR, all runs {latencies})")
+    print(f"METRIC beat0_to_miss_ar={min(latencies)}")
+    print(f"METRIC beat0_to_miss_ar_max={max(latencies)}")
+
+
+def quad_at_texel(desc, x, y):
+    """Every lane at the centre of one texel of level 0."""
+    return dict(op=SAMPLE, s=[(x + 0.5) / desc.width] * 4, t=[(y + 0.5) / desc.height] * 4)
 
 
 def trilinear_quads(rng, count, size, step):

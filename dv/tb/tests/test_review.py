@@ -4,16 +4,21 @@ import random
 
 import cocotb
 
-from model.fp import f16_bits_to_float, f16_ulp
-from model.sample import SAMPLE, SAMPLE_GRAD
+from model.fp import f16_bits_to_float, f32_to_bits, f32_to_f16_bits
+from model.sample import SAMPLE, SAMPLE_GRAD, SAMPLE_LOD, accuracy_bound
 from model.texture import (
     ADDR_BORDER,
+    FORMAT_NAMES,
     MIP_LINEAR,
+    MIP_NONE,
+    R32F,
     RGBA8,
     RGBA16F,
+    SRGB_FORMATS,
     VIEW_CUBE,
     Descriptor,
     Sampler,
+    element_address,
 )
 from model.tmu import OK
 from tmu_env.env import start_env
@@ -151,56 +156,138 @@ def aniso_quad(desc, count, rng, lanes_count=None):
     return dict(op=SAMPLE_GRAD, s=s, t=t, grad=grads)
 
 
-def bound(fmt, exact):
-    if fmt == RGBA8:
-        return 1 / 255
-    return 2 * f16_ulp(exact)
+def texture_set():
+    """Every format at 128x128 with a full mip chain, and the sRGB variant where allowed."""
+    textures = []
+    for fmt in range(len(FORMAT_NAMES)):
+        for srgb in (0, 1) if fmt in SRGB_FORMATS else (0,):
+            textures.append(Descriptor(fmt=fmt, srgb=srgb, width=128, height=128, levels=8))
+    return textures
+
+
+def lane_errors(beats):
+    """Probe counts seen, the worst error over bound per format, and the channels outside the bound."""
+    counts, worst, failures = {}, {}, []
+    for beat in beats:
+        prediction = beat.prediction
+        if prediction.status != OK or prediction.desc is None:
+            continue
+        desc = prediction.desc
+        key = FORMAT_NAMES[desc.fmt] + (" sRGB" if desc.srgb else "")
+        for lane in prediction.lanes:
+            if lane is None:
+                continue
+            counts.setdefault(key, set()).add(lane.plan.count)
+            for channel in range(4):
+                h = f16_bits_to_float(lane.fp16[channel])
+                f = lane.exact[channel]
+                limit = accuracy_bound(desc.fmt, desc.srgb, channel, f)
+                if not math.isfinite(h) or abs(h - f) > limit:
+                    failures.append(f"{key} N {lane.plan.count} channel {channel}: {h!r} vs {f!r}")
+                else:
+                    worst[key] = max(worst.get(key, 0.0), abs(h - f) / limit)
+    return counts, worst, failures
 
 
 @cocotb.test()
 async def test_accuracy_every_probe_count(dut):
-    """Every N from 1 to 16 on RGBA8 and RGBA16F: results equal the model and lie within the bound of the float64 path."""
+    """Every N from 1 to 16 on every format: results equal the model and lie within the bound of the float64 path."""
     rng = random.Random(603)
-    textures = [Descriptor(fmt=RGBA8, width=128, height=128, levels=8),
-                Descriptor(fmt=RGBA16F, width=128, height=128, levels=8)]
+    textures = texture_set()
     samplers = [Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR, max_aniso=16),
                 Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR, max_aniso=16, address_u=1, address_v=2)]
     env = await start_env(dut, textures, samplers, seed=603)
     quads = []
     for desc_index, desc in enumerate(textures):
+        repeats = 3 if desc.fmt in (RGBA8, RGBA16F) and not desc.srgb else 2
         for count in range(1, 17):
-            for repeat in range(3):
+            for repeat in range(repeats):
                 quad = aniso_quad(desc, count, rng)
                 quads.append(quad | dict(desc=desc_index, samp=repeat % 2))
         for _ in range(4):
             mixed = [rng.randint(1, 16) for _ in range(4)]
-            quads.append(aniso_quad(desc, 0, rng, mixed) | dict(desc=desc_index))
+            quads.append(aniso_quad(desc, 0, rng, mixed) | dict(desc=desc_index, samp=rng.randrange(2)))
     rng.shuffle(quads)
     for start in range(0, len(quads), 8):
         env.send_warp(warp((start // 8) % 64, quads[start : start + 8]))
-    await env.wait_done(400000)
+    await env.wait_done(1500000)
     env.check()
-    counts = {fmt: set() for fmt in (RGBA8, RGBA16F)}
-    worst = {fmt: 0.0 for fmt in (RGBA8, RGBA16F)}
-    failures = []
+    counts, worst, failures = lane_errors(env.driver.sent)
+    dut._log.info(f"probe counts {dict((k, sorted(v)) for k, v in counts.items())}")
+    for key in sorted(worst):
+        dut._log.info(f"{key}: worst error {worst[key]:.3f} of the bound")
+    figure = max(worst.values()) if worst else float("nan")
+    dut._log.info(f"METRIC accuracy_worst_error_over_bound={figure:.4f} ({len(env.driver.sent)} beats)")
+    print(f"METRIC accuracy_worst_error_over_bound={figure:.4f}")
+    for key, seen in counts.items():
+        assert seen == set(range(1, 17)), f"{key}: probe counts {sorted(seen)}"
+    assert len(counts) == len(textures), f"formats with OK lanes: {sorted(counts)}"
+    assert not failures, f"{len(failures)} channels outside the bound, first {failures[:3]}"
+
+
+# Review cases for rounded filter weights
+
+FP16_QUARTER = 0x3400
+FP16_16384 = 0x7400
+
+
+def write_texel(env, desc, level, x, y, word, layer=0):
+    va, size = element_address(desc, layer, level, x, y)
+    env.layout.write_va(va, word.to_bytes(size, "little"))
+
+
+async def single_lane_case(dut, env, quad, expected_bits, name):
+    """Sends one warp of the quad, checks the model and the float64 bound, and that the float64 value rounds as stated."""
+    env.send_warp(warp(1, [quad] * 8))
+    await env.wait_done(40000)
+    env.check()
     for beat in env.driver.sent:
         prediction = beat.prediction
-        if prediction.status != OK or prediction.desc is None:
-            continue
-        fmt = prediction.desc.fmt
-        for lane in prediction.lanes:
-            if lane is None:
-                continue
-            counts[fmt].add(lane.plan.count)
-            for channel in range(4):
-                h = f16_bits_to_float(lane.fp16[channel])
-                f = lane.exact[channel]
-                limit = bound(fmt, f)
-                if not math.isfinite(h) or abs(h - f) > limit:
-                    failures.append(f"format {fmt} N {lane.plan.count} channel {channel}: {h} vs {f}")
-                else:
-                    worst[fmt] = max(worst[fmt], abs(h - f) / limit)
-    dut._log.info(f"probe counts {dict((k, sorted(v)) for k, v in counts.items())}, worst error / bound {worst}")
-    for fmt, seen in counts.items():
-        assert seen == set(range(1, 17)), f"format {fmt}: probe counts {sorted(seen)}"
-    assert not failures, f"{len(failures)} channels outside the bound, first {failures[:3]}"
+        assert prediction.status == OK, f"{name}: status {prediction.status}"
+        desc = prediction.desc
+        for number, lane in enumerate(prediction.lanes):
+            h = f16_bits_to_float(lane.fp16[0])
+            f = lane.exact[0]
+            seen = (beat.result.data >> (64 * number)) & 0xFFFF
+            if beat.beat == 0 and number == 0:
+                dut._log.info(f"{name}: result {seen:#06x}, model {lane.fp16[0]:#06x}, float64 {f!r}")
+            assert abs(h - f) <= accuracy_bound(desc.fmt, desc.srgb, 0, f), f"{name}: model {h!r} outside the bound of {f!r}"
+            assert seen == lane.fp16[0], f"{name}: result {seen:#06x}, model {lane.fp16[0]:#06x}"
+            nearest = f32_to_f16_bits(f)
+            assert nearest == expected_bits, f"{name}: float64 value {f!r} is nearest {nearest:#06x}, the case did not arise"
+
+
+@cocotb.test()
+async def test_small_coarse_weight_rgba16f(dut):
+    """RGBA16F trilinear at level fraction 1/256 and coarse fractions 1/256, coarse T11 of 16384 among 0.25: 0x3404."""
+    desc = Descriptor(fmt=RGBA16F, width=16, height=16, levels=2)
+    samp = Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR)
+    env = await start_env(dut, [desc], [samp], seed=604)
+    quarter = sum(FP16_QUARTER << (16 * c) for c in range(4))
+    for level, size in ((0, 16), (1, 8)):
+        for y in range(size):
+            for x in range(size):
+                write_texel(env, desc, level, x, y, quarter)
+    # coarse footprint (3..4, 3..4) at alpha = beta = 1, so T11 takes weight 1/65536 of the coarse level
+    write_texel(env, desc, 1, 4, 4, sum(FP16_16384 << (16 * c) for c in range(4)))
+    coordinate = (3.5 + 1 / 256) / 8
+    quad = dict(op=SAMPLE_LOD, s=[coordinate] * 4, t=[coordinate] * 4, lod=[1 / 256] * 4)
+    plan = env.model.predict(warp(0, [quad])[0]).lanes[0].plan
+    assert plan.blend and plan.frac == 1 and plan.level == 0, f"plan {plan}"
+    await single_lane_case(dut, env, quad, 0x3404, "RGBA16F small coarse weight")
+
+
+@cocotb.test()
+async def test_r32f_cancellation(dut):
+    """R32F bilinear at alpha 1/2 between 1.0 and -(1 - 2^-13 - 2^-20): 0x0408."""
+    desc = Descriptor(fmt=R32F, width=16, height=16)
+    samp = Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_NONE)
+    env = await start_env(dut, [desc], [samp], seed=605)
+    near_one = -(1.0 - 2.0**-13 - 2.0**-20)
+    write_texel(env, desc, 0, 5, 7, f32_to_bits(1.0))
+    write_texel(env, desc, 0, 6, 7, f32_to_bits(near_one))
+    # the second row has weight zero
+    write_texel(env, desc, 0, 5, 8, f32_to_bits(7.0))
+    write_texel(env, desc, 0, 6, 8, f32_to_bits(-3.0))
+    quad = dict(op=SAMPLE_LOD, s=[6 / 16] * 4, t=[7.5 / 16] * 4, lod=[0.0] * 4)
+    await single_lane_case(dut, env, quad, 0x0408, "R32F cancellation")
