@@ -13,5 +13,12 @@ rtl/chk/abt_miss_refetch_chk.sv
 rtl/chk/abt_utlb_chk.sv
 rtl/chk/abt_dsc_chk.sv
 rtl/chk/abt_dsc_fetch_chk.sv
+rtl/chk/abt_dsc_meta_chk.sv
 rtl/chk/abt_decode_chk.sv
 rtl/chk/abt_filter_chk.sv
+rtl/chk/abt_fe_prop_chk.sv
+rtl/chk/abt_ret_prop_chk.sv
+rtl/chk/abt_fpfifo_prop_chk.sv
+rtl/chk/abt_miss_prop_chk.sv
+rtl/chk/abt_tag_prop_chk.sv
+rtl/chk/abt_data_prop_chk.sv

@@ -1,0 +1,33 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang abt_pkg.sv abt_secded_pkg.sv abt_stream_if.sv abt_warp_if.sv abt_ctrl_if.sv abt_prefetch_if.sv abt_secded_enc.sv abt_secded_dec.sv abt_ram_1p.sv abt_fifo.sv abt_skid.sv abt_fe_reqram.sv abt_fe.sv abt_ret.sv abt_fv_fe_ret.sv --top abt_fv_fe_ret -G CHECK_CREDIT=0
+prep -top abt_fv_fe_ret
+flatten
+# The harness writes zero payloads, so the request RAM lanes are constant and drop out
+memory_map abt_fv_fe_ret/u_fe.u_out_fifo.storage abt_fv_fe_ret/u_pipe.storage
+opt -full
+opt_mem
+opt_clean
+
+[files]
+../rtl/abt_pkg.sv
+../rtl/lib/abt_secded_pkg.sv
+../rtl/if/abt_stream_if.sv
+../rtl/if/abt_warp_if.sv
+../rtl/if/abt_ctrl_if.sv
+../rtl/if/abt_prefetch_if.sv
+../rtl/lib/abt_secded_enc.sv
+../rtl/lib/abt_secded_dec.sv
+../rtl/lib/abt_ram_1p.sv
+../rtl/lib/abt_fifo.sv
+../rtl/lib/abt_skid.sv
+../rtl/units/abt_fe_reqram.sv
+../rtl/units/abt_fe.sv
+../rtl/units/abt_ret.sv
+abt_fv_fe_ret.sv

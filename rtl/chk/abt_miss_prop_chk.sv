@@ -1,0 +1,112 @@
+// Life of the fill entries and the ARIDs they own, as in the miss table proof
+module abt_miss_prop_chk
+  import abt_pkg::*;
+  import abt_miss_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    alloc_fire,
+    input logic [     ENTRY_W-1:0] alloc_entry,
+    input logic [FILL_ENTRIES-1:0] entry_free,
+    input logic                    fill_freed,
+    input logic [     ENTRY_W-1:0] fill_entry,
+    input logic                    close_freed,
+    input logic [     ENTRY_W-1:0] close_entry,
+    input logic                    ar_fire,
+    input logic [    AXI_ID_W-1:0] ar_id,
+    input logic                    r_fire,
+    input logic [    AXI_ID_W-1:0] r_id,
+    input logic                    r_last
+);
+  logic [FILL_ENTRIES-1:0] live_q;
+  logic [FILL_ENTRIES-1:0] burst_open_q;
+  logic                    refetch_open_q;
+  logic                    ar_fill;
+  logic                    r_fill;
+  logic [     ENTRY_W-1:0] ar_entry;
+  logic [     ENTRY_W-1:0] r_entry;
+
+  assign ar_fill  = ar_fire && !ar_id[AXI_ID_W-1];
+  assign r_fill   = r_fire && !r_id[AXI_ID_W-1];
+  assign ar_entry = ar_id[ENTRY_W-1:0];
+  assign r_entry  = r_id[ENTRY_W-1:0];
+
+  // Shadow of the live entries, and of the bursts the slave still owes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      burst_open_q <= '0;
+      refetch_open_q <= 1'b0;
+    end else begin
+      if (fill_freed) begin
+        live_q[fill_entry] <= 1'b0;
+      end
+      if (close_freed) begin
+        live_q[close_entry] <= 1'b0;
+      end
+      if (alloc_fire) begin
+        live_q[alloc_entry] <= 1'b1;
+      end
+
+      if (r_fill && r_last) begin
+        burst_open_q[r_entry] <= 1'b0;
+      end
+      if (ar_fill) begin
+        burst_open_q[ar_entry] <= 1'b1;
+      end
+
+      if (r_fire && (r_id == ARID_REFETCH) && r_last) begin
+        refetch_open_q <= 1'b0;
+      end
+      if (ar_fire && (ar_id == ARID_REFETCH)) begin
+        refetch_open_q <= 1'b1;
+      end
+    end
+  end
+
+  // Entries: allocated only when free, completed exactly once, and free in the table
+  // exactly when the shadow says so
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !live_q[alloc_entry]);
+  a_fill_live :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_freed |-> live_q[fill_entry]);
+  a_close_live :
+  assert property (@(posedge clk) disable iff (!rst_n) close_freed |-> live_q[close_entry]);
+  a_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_freed && close_freed) |-> (fill_entry != close_entry));
+  a_live_table :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q == ~entry_free);
+
+  // ARIDs: a fill's ARID is its live entry, reused only after both beats came back
+  a_ar_fill_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_fill |-> (live_q[ar_entry] && !burst_open_q[ar_entry]));
+  a_ar_refetch_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ar_fire && (ar_id == ARID_REFETCH)) |-> !refetch_open_q);
+  a_r_fill_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fill |-> burst_open_q[r_entry]);
+  a_r_refetch_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (r_fire && (r_id == ARID_REFETCH)) |-> refetch_open_q);
+  a_burst_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (burst_open_q & ~live_q) == '0);
+endmodule
+
+bind abt_miss abt_miss_prop_chk u_prop_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_fire(alloc_fire),
+    .alloc_entry(alloc_entry),
+    .entry_free(entry_free),
+    .fill_freed(fill_freed),
+    .fill_entry(r_entry),
+    .close_freed(close_freed),
+    .close_entry(close_entry[ENTRY_W-1:0]),
+    .ar_fire(m_axi_arvalid && m_axi_arready),
+    .ar_id(m_axi_arid),
+    .r_fire(m_axi_rvalid && m_axi_rready),
+    .r_id(m_axi_rid),
+    .r_last(m_axi_rlast)
+);

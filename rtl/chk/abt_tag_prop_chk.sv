@@ -1,0 +1,135 @@
+// Reference counts of the tag stage against the footprint FIFO entries that hold each line
+module abt_tag_prop_chk
+  import abt_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 clear,
+    input logic [TAG_BANKS-1:0][ TAG_SET_W-1:0] lookup_set,
+    input logic [TAG_BANKS-1:0]                 alloc,
+    input logic [TAG_BANKS-1:0][ TAG_WAY_W-1:0] victim_way,
+    input logic                                 lookup_valid,
+    input logic [TAG_BANKS-1:0]                 resolved,
+    input logic [TAG_BANKS-1:0][ TAG_WAY_W-1:0] resolved_way,
+    input logic                                 out_valid,
+    input logic [TAG_BANKS-1:0]                 out_line_valid,
+    input logic [TAG_BANKS-1:0][    SLOT_W-1:0] out_line_slot,
+    input logic                                 push,
+    input logic [TAG_BANKS-1:0]                 push_line_valid,
+    input logic [TAG_BANKS-1:0][    SLOT_W-1:0] push_line_slot,
+    input logic                                 release_valid,
+    input logic [TAG_BANKS-1:0]                 release_line,
+    input logic [TAG_BANKS-1:0][    SLOT_W-1:0] release_slot,
+    input logic [TAG_BANKS-1:0][REFCOUNT_W-1:0] release_count,
+    input logic [TAG_BANKS-1:0]                 release_count_good
+);
+  // Shadow count per line of the FIFO entries that use it, from FIFO writes and retires
+  logic [REFCOUNT_W-1:0] fifo_count[CACHE_LINES];
+  logic [TAG_BANKS-1:0] release_used;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int slot = 0; slot < CACHE_LINES; slot++) begin
+        fifo_count[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < CACHE_LINES; slot++) begin
+        automatic logic [REFCOUNT_W-1:0] count = fifo_count[slot];
+        for (int bank = 0; bank < TAG_BANKS; bank++) begin
+          if (push && push_line_valid[bank] && push_line_slot[bank] == SLOT_W'(slot)) begin
+            count = count + 1'b1;
+          end
+          if (release_valid && release_line[bank] && release_slot[bank] == SLOT_W'(slot)) begin
+            count = count - 1'b1;
+          end
+        end
+        fifo_count[slot] <= count;
+      end
+    end
+  end
+
+  // References a line holds: FIFO entries, the output register and the lookup stage
+  function automatic logic [REFCOUNT_W-1:0] held(input logic [SLOT_W-1:0] slot);
+    logic [TAG_BANK_W-1:0] bank;
+    logic [REFCOUNT_W-1:0] count;
+    bank  = slot[SLOT_W-1-:TAG_BANK_W];
+    count = fifo_count[slot];
+    if (out_valid && out_line_valid[bank] && out_line_slot[bank] == slot) begin
+      count = count + 1'b1;
+    end
+    if (lookup_valid && resolved[bank]
+        && {bank, lookup_set[bank], resolved_way[bank]} == slot) begin
+      count = count + 1'b1;
+    end
+    return count;
+  endfunction
+
+  for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
+    logic [SLOT_W-1:0] victim_slot;
+
+    assign victim_slot = {TAG_BANK_W'(bank), lookup_set[bank], victim_way[bank]};
+    assign release_used[bank] = release_valid && release_line[bank];
+
+    // A line that any entry still uses is never a victim
+    a_victim_unused :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc[bank] |-> (held(victim_slot) == '0));
+
+    // Every release matches a FIFO entry of the line, and the stored count, where it can
+    // still be read, equals the references held
+    a_release_used :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_used[bank] |-> (fifo_count[release_slot[bank]] != '0));
+    a_release_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (release_used[bank] && release_count_good[bank])
+        |-> (release_count[bank] == held(
+        release_slot[bank]
+    )));
+  end
+
+  // The FIFO holds no entry at a clear point, so no count is lost
+  logic fifo_idle;
+
+  always_comb begin
+    fifo_idle = 1'b1;
+    for (int slot = 0; slot < CACHE_LINES; slot++) begin
+      fifo_idle &= fifo_count[slot] == '0;
+    end
+  end
+
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> fifo_idle);
+endmodule
+
+bind abt_tag abt_tag_prop_chk u_prop_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear_q),
+    .lookup_set(lookup_set_q),
+    .alloc(bank_alloc_write),
+    .victim_way(bank_victim_way),
+    .lookup_valid(lookup_valid_q),
+    .resolved(resolved_q),
+    .resolved_way(way_q),
+    .out_valid(out_valid_q),
+    .out_line_valid(out_entry_q.side.line_valid),
+    .out_line_slot(out_entry_q.side.line_slot),
+    .push(entry_out.valid && entry_out.ready),
+    .push_line_valid(entry_out.data.side.line_valid),
+    .push_line_slot(entry_out.data.side.line_slot),
+    .release_valid(line.release_valid),
+    .release_line(line.release_line),
+    .release_slot(line.release_slot),
+    .release_count({
+      g_bank[3].u_bank.release_count_word[abt_pkg::REFCOUNT_W-1:0],
+      g_bank[2].u_bank.release_count_word[abt_pkg::REFCOUNT_W-1:0],
+      g_bank[1].u_bank.release_count_word[abt_pkg::REFCOUNT_W-1:0],
+      g_bank[0].u_bank.release_count_word[abt_pkg::REFCOUNT_W-1:0]
+    }),
+    .release_count_good({
+      !g_bank[3].u_bank.count_down_lost && !g_bank[3].u_bank.pinned_q[g_bank[3].u_bank.release_index],
+      !g_bank[2].u_bank.count_down_lost && !g_bank[2].u_bank.pinned_q[g_bank[2].u_bank.release_index],
+      !g_bank[1].u_bank.count_down_lost && !g_bank[1].u_bank.pinned_q[g_bank[1].u_bank.release_index],
+      !g_bank[0].u_bank.count_down_lost && !g_bank[0].u_bank.pinned_q[g_bank[0].u_bank.release_index]
+    })
+);
