@@ -329,13 +329,11 @@ ARQOS are not ports of the block and are tied by the integrator.
      - line refetch after an uncorrectable error, at most one outstanding
    * - 0x81 to 0xBF
      - never used
-   * - 0xC0 to 0xC3
-     - descriptor fetch k (0 to 3) at 0xC0 + k, at most one per ID
-   * - 0xC4 to 0xC7
-     - never used
-   * - 0xC8 to 0xCB
-     - sampler fetch k (0 to 3) at 0xC8 + k, at most one per ID
-   * - 0xCC to 0xFF
+   * - 0xC0 to 0xCF
+     - descriptor fetch k (0 to 15) at 0xC0 + k, at most one per ID
+   * - 0xD0 to 0xDF
+     - sampler fetch k (0 to 15) at 0xD0 + k, at most one per ID
+   * - 0xE0 to 0xFF
      - never used
 
 A line fill or refetch reads one 128-byte line with an ``araddr`` aligned to
@@ -349,12 +347,28 @@ takes the sampler from bits ``[128 * index[1:0] +: 128]``. Descriptor and
 sampler tables are at physical addresses and are not translated. Texture
 addresses are 48-bit virtual addresses and are translated through the MMU port.
 
-Up to four descriptor fetches and four sampler fetches are outstanding at a
-time. The descriptor cache starts them for the oldest waiting quad and for the
-quads queued behind it, so that their latencies overlap. A quad that waits for
-its descriptor also fetches its sampler, unless its descriptor entry has
-already failed. Such a sampler is kept in the cache, and a bus error on its
-fetch is counted even when no quad reports it.
+Up to 16 descriptor fetches and 16 sampler fetches are outstanding at a time.
+A quad at the descriptor cache lookup fetches its missing entries. A quad that
+waits for its descriptor also fetches its sampler, unless its descriptor entry
+has already failed, and such a sampler is kept in the cache.
+
+Fetches also start ahead of the quads, from prefetch hints. One cycle after the
+front end accepts a beat that has an active lane and whose warp is not
+cancelled, it passes the beat's descriptor and sampler index to the descriptor
+cache. When both indices are below DESC_COUNT and SAMP_COUNT, the cache starts
+the fetch of each of the two entries that is neither present nor being fetched,
+as soon as a fetch ID is free and an entry that no quad holds can be replaced.
+A quad's own fetch goes ahead of a prefetch. Up to four hints wait per cache, a
+hint equal to the last one waiting in its cache is dropped, and so is a hint
+that finds no room. A dropped hint costs only time.
+
+A prefetch that fails validation or ends in SLVERR or DECERR fills no entry and
+makes no fault record. The first quad that uses the index fetches it again and
+makes the record, so a failed descriptor or sampler still gives one record per
+quad as described under results. The failed prefetch leaves its index known to
+later hints, which then start no fetch, until the entry is replaced. A bus error
+on any descriptor or sampler fetch, a prefetch included, counts BUS_ERROR even
+when no quad reports it.
 
 The slave may return bursts of different IDs in any order and may interleave
 their beats. Beats of one burst arrive in order, as AXI requires. The TMU counts
@@ -589,21 +603,27 @@ WC (any write clears the whole register).
    * - 0x308
      - PERF_HITS
      - WC
-     - line lookups that hit a PENDING or READY line
+     - lines that took a reference on a PENDING or READY line at lookup, up to
+       four per sub-pass
    * - 0x30C
      - PERF_MISSES
      - WC
-     - line lookups that allocated a line
+     - lines allocated at lookup and handed to the miss table
    * - 0x310
      - PERF_RBEATS
      - WC
-     - R beats accepted
+     - R beats accepted on the memory port, for line fills, refetches and
+       descriptor and sampler fetches alike
 
 Every RW field and every counter resets to zero. Every address not in the table
 is unmapped, including 0x10C + 16k. The performance counters are 32 bits and
-wrap, and the error counters stop at 0xFFFF_FFFF. A write of any value to a WC
-counter clears it, and an event in the cycle of the write is counted after the
-clear, so the counter then reads 1. PERF_CYCLES reads 0 after its write.
+wrap, and the error counters stop at 0xFFFF_FFFF. Every counter counts every
+event. When several events of one counter happen in the same cycle, in one
+unit or in several, the counter goes up by their number (four lines that hit
+in one sub-pass raise PERF_HITS by four). A write of any value to a WC counter
+clears it, and the events in the cycle of the write are counted after the
+clear, so the counter then reads their number. PERF_CYCLES reads 0 after its
+write.
 
 CTRL.ENABLE gates quad issue. While it is clear, request beats are still
 accepted into free warp slots and credits are still advertised, but no quad is
@@ -611,7 +631,8 @@ issued, so the block fills up and waits. Clearing it stops issue after the quad
 in progress, and quads already issued complete.
 
 STATUS.IDLE is 1 when no warp slot is in use and no fill, refetch, walk,
-descriptor fetch or sampler fetch is outstanding. STATUS.FAULTQ_NONEMPTY and
+descriptor fetch or sampler fetch is outstanding. A prefetch that is waiting to
+start or in flight counts as outstanding. STATUS.FAULTQ_NONEMPTY and
 STATUS.FAULTQ_OVERFLOW mirror FAULTQ_STATUS, and STATUS.INV_BUSY is the OR of
 the three INVALIDATE bits.
 
@@ -623,9 +644,16 @@ because cached entries are not checked against memory.
 
 Writing 1 to an INVALIDATE bit starts that invalidate, and the bit reads 1
 until it is complete. Writing 1 to a bit that is already set has no further
-effect. The texel cache and descriptor cache invalidates stop quad issue, wait
-until no quad is in flight between issue and result, clear every valid bit of
-that cache and then let issue resume. The TLB invalidate stops new walks, waits
+effect. The descriptor cache invalidate stops quad issue and waits until no
+quad is in flight between issue and result. It then starts no fetch and waits
+until every descriptor and sampler fetch in flight, prefetches included, has
+returned, drops what they return, clears every valid bit of the descriptor
+cache and lets issue resume. Prefetch hints that arrive meanwhile wait in the
+hint queues and start after the clear. The texel cache invalidate does
+not stop issue and does not wait for quads upstream of the tag stage. The tag
+stage stops taking sub-passes and making lookups, waits for its clear point
+(see the texel cache clear point under errors), clears every line and count
+at that point and then goes on. The TLB invalidate stops new walks, waits
 for the outstanding walks to return, clears every TLB entry and lets walks
 resume. Parked warps have no quad in flight, so they never hold up an
 invalidate.
@@ -780,36 +808,46 @@ then carried out as described under fault parking.
      - Incremented once for every
    * - 0
      - DATA_SBE
-     - 64-bit data-store word corrected on a read
+     - corrected 64-bit data-store word read for a footprint FIFO entry that
+       retires with its data (up to 16 per entry)
    * - 1
      - DATA_DBE
-     - footprint FIFO head read that found an uncorrectable data-store word
+     - footprint FIFO head check that found one or more uncorrectable
+       data-store words and refetches the line or ends the quad
    * - 2
      - TAG_PARITY
      - line lookup that found a way of its set with bad tag, valid or state
-       parity
+       parity (one per line, up to four per sub-pass), and head check whose
+       refetch or fault record cannot use the failing line's tag
    * - 3
      - STATE_PARITY
-     - line of the footprint FIFO head found with bad state parity
+     - line of a failing footprint FIFO head check found with bad state
+       parity (up to four per check)
    * - 4
      - TLB_PARITY
-     - TLB lookup that found a matching entry with bad parity
+     - TLB lookup whose lowest-numbered matching entry has bad parity, so
+       that the lookup walks instead
    * - 5
      - DESC_PARITY
      - descriptor, sampler or level-table entry found with bad parity
    * - 6
      - FIFO_DBE
-     - footprint FIFO entry with an uncorrectable payload or side-array word
+     - footprint FIFO entry retired with an uncorrectable payload word or
+       with both copies of a side word lost, and every entry retired with a
+       side word taken from its second copy (an entry can count twice)
    * - 7
      - REQ_DBE
      - request beat read from the request RAM with an uncorrectable word
    * - 8
      - BUS_ERROR
      - burst (line fill, refetch, descriptor or sampler fetch) with SLVERR or
-       DECERR on any beat
+       DECERR on any beat, once per burst. A line fill or refetch that drops
+       its beats because its miss entry is uncorrectable counts META_ERROR
+       instead
    * - 9
      - XLATE_FAULT
-     - walk response with a nonzero fault
+     - walk response with a nonzero fault, once per walk however many
+       requests wait on it
    * - 10
      - DESC_ERROR
      - result beat sent with status DESC_ERROR
@@ -818,10 +856,17 @@ then carried out as described under fault parking.
      - fault record dropped because the queue was full
    * - 12
      - REFETCH
-     - line refetch started
+     - line refetch that marked its line PENDING (a refetch that loses its
+       own request word before that is not counted)
    * - 13
      - META_ERROR
-     - uncorrectable reference count or miss-entry word
+     - line whose reference count is first found uncorrectable since the last
+       clear point (up to 64 in one lookup, counted over the following cycles),
+       or miss entry found uncorrectable, once per entry: its word when it
+       is picked to translate, its slot reference or page at AR issue, its
+       slot reference at its first R beat, its word or slot reference when it
+       closes after a translation fault or bus error, and the refetch entry's
+       request word
 
 Textures in memory
 ==================
@@ -1262,12 +1307,11 @@ Probes and passes
 -----------------
 
 A lane with N probes samples at N positions along its major axis. The probe
-offsets and the averaging weight come from tables with 16 fraction bits::
+offsets come from a table with 16 fraction bits::
 
    P[N][i] = floor(65536 * (i / (N + 1) - 1/2) + 1/2) / 65536   i = 1..N
-   R[N]    = floor(65536 / N + 1/2) / 65536
 
-Both are computed exactly with integers, and R[N] is an exact FP32 value. The
+The table is computed exactly with integers. The
 probes move the lane's coordinates along its major-axis derivative (ds, dt),
 which is (dsdx, dtdx) for x and (dsdy, dtdy) for y. The move is made in fixed
 point after the first reduction described under texel coordinates, so probe i
@@ -1389,32 +1433,88 @@ A texel with both indices outside the face is a corner texel. Its value is the
 average of the three texels that meet at that corner of the cube: the face's
 own corner texel at the clamped indices (T_own), the neighbour across the
 column edge at the clamped row (T_col), and the neighbour across the row edge
-at the clamped column (T_row). Per channel, after format conversion::
+at the clamped column (T_row). These are always the other three texels of the
+footprint, and the filter folds the average into their weights exactly, as
+given under filtering. On a 1x1 face every texel of a linear footprint except
+the face's own is a seam or corner texel.
 
-   corner = ((T_own + T_col) + T_row) * 0x3EAA_AAAB
+Texel conversion
+----------------
 
-where ``0x3EAA_AAAB`` is 1/3 rounded to FP32. On a 1x1 face every texel of a
-linear footprint except the face's own is a seam or corner texel.
+Decode turns each texel into four channels R, G, B and A. A finite channel is
+an exact value ``x = s * m * 2^e`` with a sign s, an unsigned integer
+significand m and an integer exponent e, and the filter multiplies m exactly.
+Every channel also has a denominator D. A UNORM channel enters as its integer
+code with ``D = 2^n - 1``, and the filter divides by D once at the end, so no
+UNORM quotient is ever rounded. Float channels have D = 1.
 
-Texel formats
--------------
+.. list-table:: Channel values
+   :header-rows: 1
+   :widths: 26 20 38 16
 
-Each texel is converted to four FP32 channels R, G, B and A before filtering.
+   * - Format
+     - Channels
+     - x
+     - D
+   * - RGBA8, BC1 to BC5
+     - R, G, B, A
+     - the 8-bit code v
+     - 255
+   * - RGBA8, BC1 to BC3 with srgb
+     - R, G, B
+     - S[v]
+     - 1
+   * - RGB10A2
+     - R, G, B
+     - the 10-bit code v
+     - 1023
+   * - RGB10A2
+     - A
+     - the 2-bit code v
+     - 3
+   * - RG16F, RGBA16F
+     - the channels it has
+     - the FP16 value
+     - 1
+   * - R32F
+     - R
+     - the FP32 value, as below
+     - 1
 
-* UNORM channels of n bits hold v and convert to ``RNE32(v / (2^n - 1))``, the
-  FP32 value nearest to the exact quotient.
-* With srgb set, the R, G and B channels of an 8-bit format convert through
-  ``S[v] = RNE32(f(v / 255))`` with ``f(c) = c / 12.92`` for ``c <= 0.04045``
-  and ``((c + 0.055) / 1.055) ^ 2.4`` otherwise, rounded from the exact value.
-  For all 256 entries this equals the float64 evaluation of f rounded to FP32.
-  Alpha stays UNORM.
-* FP16 channels convert exactly, FP16 denormals included. Infinities are kept
-  and a NaN stays a NaN.
-* An R32F texel is flushed to zero when denormal, and a NaN stays a NaN.
+Channels a format lacks are G = 0, B = 0 and A = 1, each with D = 1. BC4 and
+BC5 produce their missing channels as 8-bit codes (0 for G and B, 255 for A),
+so they take the first row. With srgb set, alpha stays UNORM and takes the
+first row too.
+
+The sRGB table holds the linear value of each code rounded to 13 significant
+bits::
+
+   f(c) = c / 12.92                         for c <= 0.04045
+        = ((c + 0.055) / 1.055) ^ 2.4       otherwise
+   S[0] = 0
+   S[v] = floor(f(v / 255) * 2^(12 - E) + 1/2) * 2^(E - 12)    v = 1..255
+
+where ``E = floor(log2 f(v / 255))``. No entry lies near a rounding tie, so a
+float64 evaluation of f gives the same table. Every entry is within 2^-13.1 of
+f(v / 255) relative to it, and ``S[255] = 1``.
+
+An FP16 channel is its exact value, denormals included, with m below 2^11.
+Infinities stay infinities and a NaN stays a NaN.
+
+An R32F texel is read as zero of its sign when it is zero or denormal, as a NaN
+when it is a NaN, and as an infinity of its sign when its magnitude is 2^16 or
+more, infinities included. Any other R32F texel is its exact value with its
+24-bit significand as m. Products of very small R32F values are truncated in
+the filter, as given under filtering.
+
+Decode hands each channel to the filter as a sign, a 13-bit significand, a
+signed exponent and two flags for infinity and NaN. An R32F value needs two of
+these fields, so bits [23:12] of its m go in the R field with exponent e + 12
+and bits [11:0] in the G field with exponent e. The G channel of R32F is still
+zero, as above.
 
 The payload of a NaN texel is not visible, because every NaN leaves the filter
 as ``0x7E00``.
-* Channels a format lacks are G = 0.0, B = 0.0 and A = 1.0.
 
 BC blocks decode to 8-bit channels, which then convert like RGBA8 (with sRGB
 where set). Texel (x, y) within a block has index ``n = 4 * y + x``.
@@ -1448,30 +1548,98 @@ BC4 decodes R from one alpha block. BC5 decodes R from the block at bits
 Filtering
 ---------
 
-For a lane in one pass, the four texels of a linear footprint are
-T00 at (i0, j0), T10 at (i1, j0), T01 at (i0, j1) and T11 at (i1, j1), after
-conversion and after border and corner substitution. A border texel takes the
-sampler's border colour in all four channels, converted exactly from FP16
-whatever the format. The weights are exact FP32 values::
+The filter adds the weighted texels of a lane exactly over every tap, level and
+probe of the quad, then divides once by the total weight and the channel's
+denominator and rounds once to FP16. The order of the passes never changes a
+result.
 
-   w00 = (256 - alpha) * (256 - beta) / 65536     w10 = alpha * (256 - beta) / 65536
-   w01 = (256 - alpha) * beta / 65536             w11 = alpha * beta / 65536
+For a lane in one pass, the four texels of a linear footprint are T00 at
+(i0, j0), T10 at (i1, j0), T01 at (i0, j1) and T11 at (i1, j1), after
+conversion and after border substitution. A border texel takes the sampler's
+border colour in every channel, as the exact value ``x = b * D`` of the FP16
+border channel b and the channel's D, whatever the format. An infinite or NaN b
+stays infinite or NaN. The bilinear weights are integers that sum to 65536::
 
-Per channel, the value of one probe at one level is::
+   u00 = (256 - alpha) * (256 - beta)      u10 = alpha * (256 - beta)
+   u01 = (256 - alpha) * beta              u11 = alpha * beta
 
-   linear:   B = ((w00 * T00) + (w10 * T10)) + ((w01 * T01) + (w11 * T11))
-   nearest:  B = T
+A nearest lane has the single tap T00 = T with u00 = 65536. The level weight
+is L = 256 for a lane without blend. A lane with blend has L = 256 - frac in
+its fine pass and L = frac in its coarse pass.
 
-The levels are blended with the 8-bit fraction, and the probes are averaged::
+A cube corner texel is folded into the other three taps, which are the three
+texels that meet at the corner. Every weight is scaled by 3 so that the third
+stays an integer. With c the tap that holds the corner texel::
 
-   blend:    V_i = (B_fine * ((256 - frac) / 256)) + (B_coarse * (frac / 256))
-   no blend: V_i = B_fine
-   A = V_1, then A = A + V_i for i = 2..N
-   out = A * R[N]
+   no corner:   v_k = 3 * u_k
+   corner c:    v_c = 0,  v_k = 3 * u_k + u_c      for k != c
+   W_k = L * v_k
 
-Finally each channel is rounded from FP32 to FP16 with RNE. Values beyond the
-FP16 range become infinities, small values become FP16 denormals, and a NaN
-becomes ``0x7E00``.
+The value of the corner tap itself is never used. W_k is an exact integer of
+at most 3 * 2^24, and the W_k of one lane sum to 3 * 2^24 over the fine and
+coarse passes of a probe.
+
+For every lane and channel the filter keeps an integer A, zero at the start of
+the quad. For every pass in which the lane takes part, and every tap k of its
+footprint except a corner tap, a finite value x_k adds::
+
+   A = A + sign(x_k) * floor(W_k * |x_k| * 2^24)
+
+The floor only drops bits of R32F products, because every other x_k is a
+multiple of 2^-24. ``|A|`` stays below 2^80, so A fits in 81 bits with its
+sign.
+
+At the end of the quad, with N the lane's probe count (1 for SAMPLE_LOD) and
+``Q = 3 * N * D``, the quotient ``A / (Q * 2^48)`` is formed with a constant
+from a table of 64 entries (N from 1 to 16, D in 1, 3, 255 and 1023)::
+
+   k(Q) = -ceil(log2 Q)
+   K(Q) = floor(2^(15 - k(Q)) / Q + 1/2)
+
+Every K(Q) lies in [2^15, 2^16) and none is a tie. A channel with A = 0 is
++0.0. Otherwise, with ``P = floor(log2 |A|)``::
+
+   a = floor(|A| * 2^(15 - P))
+   v = sign(A) * a * K(Q) * 2^(P + k(Q) - 78)
+
+a is the top 16 bits of ``|A|``, exact when P <= 15. The channel is v rounded to
+FP16 with RNE. A v of magnitude 65520 or more becomes an infinity, and values
+below 2^-14 become FP16 denormals, or zero of v's sign.
+
+Infinities and NaNs do not enter A. Each lane and channel keeps three flags
+over the taps that A visits, the corner tap excluded:
+
+* NaN, set by a NaN tap and by an infinite tap with W_k = 0,
+* plus infinity, set by a positive infinite tap with W_k > 0,
+* minus infinity, set by a negative infinite tap with W_k > 0.
+
+A channel with the NaN flag or both infinity flags is ``0x7E00``. Otherwise a
+channel with one infinity flag is ``0x7C00`` or ``0xFC00``, and one with
+neither is the value above.
+
+Against the float64 equations of the accuracy target, these steps differ only
+by the sRGB table (at most 2^-13.1 relative), the truncation of a (below 2^-15
+relative), the rounding of K (at most 2^-16 relative) and the R32F floors
+(below 2^-46 absolute). The accuracy target covers finite texels and border
+colours, R32F texels below 2^16 in magnitude and results with
+``|f| <= 65504``, with two exceptions. A border colour outside [0, 1] can take
+a UNORM8 channel beyond 1, where no FP16 value is within one code, so such a
+channel is held to the 2-ULP rule instead. A negative border colour can cancel
+the sRGB table values in a colour channel, and then their rounding is no longer
+small against the result, so sRGB colour channels are covered only with border
+colours that are not negative. On the inputs it covers, every result is within
+0.6 ULP of f for FP16, R32F and RGB10A2 channels, within 0.9 ULP for sRGB
+colour channels and within 0.13 code for UNORM8 channels, most of which is
+the FP16 rounding itself (up to 0.125 code from 1.0 to 2.0). Infinite and NaN
+texels, and R32F texels from 2^16 up, are defined above and lie outside the
+target.
+
+For example, take an RGBA16F trilinear lane with frac = 1, whose coarse pass
+has alpha = beta = 1, with coarse T11 = 16384 and every other texel 0.25. T11
+has W = 3, and A / (3 * 2^48) is ``0.25 + 2^-10 - 2^-26``, which gives
+``0x3404``. An R32F bilinear lane at alpha = 128, beta = 0 between 1.0 and
+``-(1 - 2^-13 - 2^-20)`` sums to ``2^-14 + 2^-21`` exactly and gives
+``0x0408``.
 
 Special values
 --------------
@@ -1486,8 +1654,9 @@ NaN and infinite inputs take these paths, all defined above:
   minified level with N limited by max_aniso, and an ``inf - inf`` difference
   is read as +0.0,
 * an infinite LOD or bias saturates in ``q88``,
-* NaN and infinite texels from FP16 and FP32 formats go through the filter
-  under IEEE rules, so a zero weight on an infinite texel gives NaN.
+* NaN and infinite texels and border colours set the filter's flags, so a zero
+  weight on an infinite texel gives NaN, and an R32F texel of magnitude 2^16
+  or more counts as an infinity.
 
 Results and status
 ==================
@@ -1569,7 +1738,8 @@ Wherever requests meet on one address or resource, the outcome is:
        earlier sub-pass, so one line is never allocated twice. A way whose
        reference count is not zero is never chosen as a victim. When every way
        of the set is locked, the tag stage stalls until one unlocks, while the
-       data store, decode, filter and result return keep running.
+       data store, decode, filter and result return keep running. A set that
+       stays locked with an uncorrectable count is unlocked by a clear point.
    * - a lookup on an ERROR line
      - The lookup is a miss and allocates another way. Quads that already hold
        the ERROR line still see its error. The ERROR way becomes INVALID when
@@ -1592,9 +1762,12 @@ Wherever requests meet on one address or resource, the outcome is:
      - The replayed warp is older, so it issues first. Its lines are looked up
        again like any other quad's.
    * - an invalidate and traffic in flight
-     - Quads issued before the invalidate use the old contents, quads issued
-       after it use none of them. A fill whose translation was looked up
-       before a TLB invalidate completes with the old translation.
+     - Quads issued before a descriptor cache invalidate use the old contents,
+       quads issued after it use none of them. Every texel cache lookup made
+       after the INVALIDATE write uses none of the old lines. A quad in flight
+       at the write can read some lines from before the clear point and
+       fetch others after it. A fill whose translation was looked up before a
+       TLB invalidate completes with the old translation.
    * - two warps with one shader warp id
      - All results of the older warp are returned before any beat of the
        younger warp is issued.
@@ -1622,6 +1795,12 @@ follow:
   issued again, so no beat returns twice.
 * CANCEL returns the faulted beat and every later beat in beat order.
 * The three invalidates are independent and can be pending together.
+* A texel cache clear point waits for an empty footprint FIFO and for no
+  sub-pass between its lookups and its FIFO write, because a reference held
+  there would be wiped and its line given to another tile. A sub-pass stalled
+  in the lookup stage does not hold up the clear point. It gives back its
+  references and repeats its lookups after the clear, so it never waits for a
+  line that the clear made INVALID.
 * A refetch of a line whose fill ended in a translation fault translates again,
   and returns OK when the page is now mapped. A line in ERROR after a bus error
   whose state is found bad is refetched and can return OK.
@@ -1685,12 +1864,24 @@ fault queue.
      - entry invalidated and fetched again, the quad waits
      - OK
      - none
-     - DESC_PARITY
+     - DESC_PARITY, once for each bad word
    * - parity error in the filter's copy of a border colour
      - the sampler entry is invalidated, so its next use fetches it again
      - DATA_ERROR
      - DATA (address 0)
      - DESC_PARITY
+   * - parity error in a descriptor cache tag or valid bit
+     - the entry never hits and is invalidated, and a fill in flight into it
+       is dropped, so its quads fetch again
+     - OK
+     - none
+     - DESC_PARITY
+   * - uncorrectable descriptor cache pin count
+     - the entry is never replaced until no quad holds a descriptor cache pin,
+       consumers go on
+     - OK
+     - none
+     - META_ERROR
    * - SLVERR or DECERR on a line fill or refetch
      - line ERROR
      - BUS_ERROR
@@ -1735,7 +1926,7 @@ fault queue.
      - none
      - STATE_PARITY, REFETCH
    * - uncorrectable reference count
-     - the line is never evicted again until a texel cache invalidate,
+     - the line is never evicted again until the next clear point,
        consumers go on
      - OK
      - none
@@ -1768,7 +1959,8 @@ fault queue.
      - FAULTQ_OVERFLOW
 
 Single-bit errors in the request RAM, the footprint FIFO, the side array, the
-reference counts and the miss entries are corrected and not counted. The rows
+reference counts, the descriptor cache pin counts and the miss entries are
+corrected and not counted. The rows
 that need more detail follow.
 
 Data store errors
@@ -1801,10 +1993,10 @@ Reference counts and miss entries
 
 Reference counts and the slot and address fields of miss entries carry SECDED.
 An uncorrectable reference count locks the line: it is never chosen as a victim
-again until a texel cache invalidate clears it, and the quads that use it read
-it normally. An uncorrectable miss entry drops its fill. The entry stays
-allocated until both beats of its burst have returned, so its ARID is not
-reused early, and their data is discarded. The line becomes ERROR with the data
+again until the next clear point, and the quads that use it read it normally.
+An uncorrectable miss entry drops its fill. The entry stays allocated until
+both beats of its burst have returned, so its ARID is not reused early, and
+their data is discarded. The line becomes ERROR with the data
 flag, and every quad that uses it returns DATA_ERROR.
 
 A fill entry reads the word that holds its line VA only when it requests its
@@ -1813,6 +2005,32 @@ second SECDED word, so an error that reaches the line VA word after the walk
 request changes nothing for a fill that completes. The refetch entry also keeps
 its slot twice, so when its own word is uncorrectable it still closes the line
 with the data flag, once no fill owns the slot.
+
+Texel cache clear point
+-----------------------
+
+The tag stage clears the texel cache at a clear point. It makes one for a
+texel cache invalidate, and on its own when a lookup has waited 1,024
+consecutive cycles on a set whose ways are all locked while one of them has an
+uncorrectable count. From the cycle after the request the tag stage takes no
+new sub-pass and makes no lookup, and a sub-pass whose lookups are all made
+still goes on into the footprint FIFO. The clear point is the first cycle in
+which every entry written to the FIFO has retired, no entry waits in the tag
+stage's output register, no allocation is being handed to the miss table and
+no line is PENDING with good state parity. Every true reference count is zero
+then, and no fill or refetch is outstanding. In the next cycle every line
+becomes INVALID, and every count, lock and kill mark is cleared, the counts
+found uncorrectable included. A sub-pass caught in the lookup stage with some
+lookups made gets its references back through the clear and makes all its
+lookups again from the cycle after, so a line it had allocated is fetched
+again. INVALIDATE.TEXEL_CACHE reads 0 only after the clear.
+
+Because lookups stop before the clear point and the clear point needs an empty
+FIFO and no PENDING line, a clear never meets a lookup, an allocation, a
+reference release, a state update or a refetch in the same cycle. A lookup
+that would fall in that cycle is made after it against the cleared tags. A
+clear point made on its own also serves an invalidate written before it, and
+writes no fault record.
 
 Footprint FIFO and side array
 -----------------------------
@@ -1826,6 +2044,25 @@ exactly one DATA_ERROR result is sent for the quad. A double-bit error in one
 copy of a side word is repaired from the other copy, so the quad is not
 affected. Both copies failing at once is outside the fault model of this
 release.
+
+Descriptor cache metadata
+-------------------------
+
+Each of the 64 descriptor and 64 sampler entries has an even-parity bit over
+its tag and valid bit, and every entry is checked in every cycle. A bad entry
+neither hits nor holds up a quad that waits for its index. It is invalidated in
+the next cycle and counts DESC_PARITY once, and a fill in flight into it ends
+without making it valid. Several bad entries in one cycle add their number to
+the counter.
+
+A pin counts the quads that hold an entry, from the lookup until the filter
+releases the quad. Each pin count is 9 bits, stored in a SECDED word that is
+decoded and written back in every cycle, so a single-bit error is repaired
+within a cycle. A double-bit error counts META_ERROR once. The entry is then
+never replaced and its count is no longer updated, until no quad holds any
+descriptor cache pin. At that point, at the latest when the block is idle,
+every pin count is cleared. Quads that use the entry read it normally. Errors
+of three or more bits in one word are outside the fault model.
 
 Reset in mid-traffic
 ====================
@@ -1929,14 +2166,34 @@ the float64 value:
 For ECC recovery the testbench injects errors into data-store words as they
 are read, independently for every 64-bit word read: a single-bit error with
 probability 1/1,000 and a double-bit error with probability 1/10,000. Every
-result must equal the model's result without injection. The 600-cycle limit
-is checked for isolated warps, which the shader sends one at a time, each only
-after the previous warp's last result: at least 2,000 such warps, half of them
-on resident lines and half on lines that must be filled, plus directed cases
-that inject a double-bit error into the first read of a line that was just
-filled for the same warp. An affected warp is one in which a double-bit error
-was detected, and its time runs from the acceptance of its beat 0 to the
-sending of its beat 7 result. The same injection is also run with all 32 warp
-slots in use. There a warp also waits for the warps ahead of it, so the test
-reports the largest time from a detection to the last result of the affected
-warp, and does not check it against 600 cycles.
+result must equal the model's result without injection. An affected warp is
+one in which a double-bit error was detected. The 600-cycle limit is held on
+two measurements, with both end cycles counted:
+
+* An isolated warp, sent only after the previous warp's last result, whose
+  own new line is read with a double-bit error when it is first read. Its time
+  runs from the acceptance of its beat 0 to the sending of its last result
+  beat.
+* A streaming run of at least 2,000 warps that mixes bilinear and trilinear
+  quads on new and resident lines, with the shader keeping every warp slot in
+  use. The time of an affected warp runs from the cycle in which the data
+  store detects the error to the sending of the warp's last result beat. The
+  run must show at least 20 detected double-bit errors.
+
+Detection is not visible at the ports, so the streaming run takes the cycle
+before the handshake of the refetch AR (ARID 0x80) as the detection cycle,
+because the refetch goes out on the cycle after detection (see data store
+errors) and ``m_axi_arready`` is always high. The affected warp is the warp of
+the first quad in result order that uses the refetched line and whose result
+is sent after the refetch's last R beat. The streaming time starts at the
+detection because a warp that waits behind 31 others cannot meet a fixed
+figure counted from its acceptance.
+
+One case is measured and reported but not bounded by the 600-cycle limit: a
+16x anisotropic trilinear warp whose lanes sit 16 texels apart splits every
+pass into sub-passes, so after an error in its first sub-pass it needs the
+refetch (about 270 cycles) and then several hundred more sub-passes at one per
+cycle. A second error in the same warp adds another refetch. The test keeps
+such warps in every warp slot, injects a double-bit error into the first line
+read by one warp and into two lines of another, checks every result against
+the model and reports the time from detection.

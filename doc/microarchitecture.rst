@@ -42,6 +42,19 @@ from lookup until the quad's result leaves the filter, and each entry carries
 parity. A failed fetch or validation stays in the cache as a failed entry, so
 the next quad with that index fails at once.
 
+Most fetches start well before the quad gets there. The front end hints the
+indices of every accepted beat with work, and ``abt_dsc_prefetch`` queues
+them per cache (four deep, dropping a repeat of the last hint and any hint
+that finds its queue full). The queue heads are compared against the tags
+apart from the quad's lookup, and a missing entry starts one of 16 fetch
+slots per cache when a slot and an unpinned victim are free. A failed
+prefetch fills nothing and records nothing, so the quad's own lookup fetches
+again and makes the one fault record. Tags and valid bits carry parity, and
+pin counts carry SECDED and are rewritten every cycle (``abt_dsc_meta``). An
+unreadable pin count keeps its entry until no quad holds a pin, and then every
+count is zeroed. Fault records of the lookup and of the filter's border copy
+are queued in ``abt_dsc_faults``.
+
 The cube front (``abt_cube``) runs for every quad but only changes cube
 views. It picks each lane's face, takes the reciprocal of the major axis from
 a 128-entry table with two Newton steps, and forms face coordinates and
@@ -65,21 +78,34 @@ keeps eight walks outstanding on the MMU port and merges misses to one page.
 
 The tag stage (``abt_tag``) looks up the lines of each sub-pass, allocates
 misses, takes a reference on every line it uses and writes one footprint FIFO
-entry per sub-pass (``abt_fpfifo``, 512 entries).
+entry per sub-pass (``abt_fpfifo``, 512 entries). A texel cache invalidate is
+handled here and not in the front end, because a quad upstream may be waiting
+at the tag stage for a set that only the clear can unlock. The tag stage stops
+its lookups, lets the FIFO drain and clears every line, count and lock mark at
+the first cycle with nothing in flight. It makes the same clear point by itself
+after a lookup has waited 1,024 cycles on a locked set with an uncorrectable
+count, so that such a set never hangs the block.
 
 The miss table (``abt_miss``) has 128 fill entries and one refetch entry. A
 fill entry translates its line, records the physical address of the slot,
 issues one two-beat AR and writes each R beat straight into the data store.
+When the translation queue is empty, a new allocation goes to the micro-TLB in
+its own cycle, and a hit loads the AR register directly when the channel is
+free, so a miss reaches ``m_axi_arvalid`` 4 cycles after the tag stage
+allocates it (5 after its lookup). Entries that find the queue or the channel
+busy wait in the table and are picked in turn. The line's READY or ERROR goes
+out in the cycle of its last data write.
 
 The data store (``abt_data``) has 8 banks of 256 rows, each row two 64-bit
 words with their own SECDED. It reads the FIFO head entry once every line of
 it is READY or ERROR, corrects single-bit errors and gathers the texels of a
 pass for decode.
 
-Decode (``abt_decode``) turns 16 texels per clock into FP32 RGBA, including
-the sRGB table and BC1 to BC5. The filter (``abt_filter``) substitutes border
-and corner texels, weights and sums the texels, blends the levels, averages the
-probes and rounds once to FP16. Result return (``abt_ret``) sends result
+Decode (``abt_decode``) turns 16 texels per clock into exact channel values,
+including the sRGB table and BC1 to BC5. The filter (``abt_filter``) weights
+every texel exactly, with border colours and cube corners folded in, sums each
+lane over all passes of its quad without loss and rounds once to FP16. Result
+return (``abt_ret``) sends result
 beats under result credits, retires warps, and hands faults to the fault
 manager (``abt_fault``), which owns the 64-entry fault queue and the 16 park
 slots. The registers (``abt_regs``) hold configuration, counters and ``irq``.
@@ -109,8 +135,9 @@ lambda of 1.25 on every lane.
    entry reaches the FIFO head and its lines are READY, the data store reads
    one word per bank, checks ECC, and passes 16 texels to decode. The entry
    retires and drops its references.
-9. The filter computes the bilinear value of each pass, blends the two with
-   weights 192/256 and 64/256, and rounds to FP16.
+9. The filter multiplies each texel by its bilinear weight times the level
+   weight (192 on level 1, 64 on level 2), adds both passes into each lane's
+   accumulator, and divides and rounds to FP16 once after the second.
 10. Result return sends the beat when it holds a result credit. After beat 7
     of the warp it frees the slot and pulses ``req_credit``.
 
@@ -144,6 +171,67 @@ entries and the refetch entry is extra. R beats of different IDs interleave and
 bursts finish in any order, but the beat order within a burst is fixed, so
 each beat is written to its slot as it arrives and no reassembly buffer is
 needed.
+
+The filter
+==========
+
+Decode hands over every channel as a sign, a 13-bit significand and an
+exponent. That holds a UNORM code, an entry of the 13-bit sRGB table and an
+FP16 value exactly, and an R32F value takes the fields of R and G, 12
+significand bits each. UNORM codes stay integers, and their denominator is
+divided out at the end with the rest.
+
+The widths follow from the ranges. A bilinear weight is at most 2^16. A cube
+corner gives a third of its weight to each of the other three taps, so every
+weight carries a factor 3 and stays an integer, at most 3 * 2^16 (18 bits).
+Times a level weight of at most 256 that is 3 * 2^24, 26 bits, and a texel
+product is 26 x 13 bits. The accumulator LSB is 2^-24 of weight times value,
+the step of an FP16 denormal and of the smallest sRGB entries. The largest
+value is a border colour of 65504 scaled by D = 1023, below 2^26, and the
+weights of a lane add up to 3 * 2^24 * 16 over a quad, so every sum stays
+below 2^80 and the accumulator has 81 bits with the sign. An R32F value below
+2^-50 cannot reach the LSB with any weight, so decode flushes it, which keeps
+the right shift of a product within 49 bits.
+
+Border taps are not multiplied on their own. Their weights are added per lane
+and multiplied once by the border colour, which is then scaled by D as a shift
+and a subtract. The 1/(3 N D) at the end is a 16-bit constant from a table of
+64 entries.
+
+.. list-table:: Filter pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Register contents
+   * - 1
+     - the pass, and the border colour read from the filter's copy
+   * - 2
+     - bilinear weights with the corner folded in, level weights
+   * - 3
+     - texel weights, border weight per lane, infinity and NaN flags
+   * - 4
+     - 64 texel and 16 border products (``abt_filter_tap``)
+   * - 5
+     - R32F products merged, border products times D, shift amounts
+   * - 6
+     - products aligned to the accumulator (``abt_filter_sum``)
+   * - 7
+     - sum of the five products of each lane and channel
+   * - 8
+     - running sum, and the quad total on its last pass
+   * - 9
+     - magnitude and end constant (``abt_filter_round``)
+   * - 10
+     - top 16 bits of the magnitude
+   * - 11
+     - product with the constant
+   * - 12
+     - FP16 result
+
+Every stage moves in the same cycle, so a pass enters on every clock that the
+result can move, and a quad's result leaves 12 cycles after its last pass
+enters.
 
 Error paths
 ===========
