@@ -8,11 +8,15 @@ from concurrent.futures import ThreadPoolExecutor
 import re
 import shutil
 import subprocess
+import sys
 import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.md")
+
+sys.path.insert(0, str(Path(__file__).parent))
+from run import LEFT, locate, read_table  # noqa: E402
 
 # Identifier parts that mark a line as control logic: handshakes, enables, counters,
 # pointers and flags that decide when or whether something happens
@@ -260,6 +264,9 @@ def cell(text):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--fill", type=int, help="draw what brings the rows that still run back to this many, "
+                        "half of them control")
+    parser.add_argument("--table", default=str(TABLE), help="table to append to")
     parser.add_argument("--seed", default="abbeyleix")
     parser.add_argument("--no-build-check", action="store_true", help="take the first operator without linting")
     parser.add_argument("--list", action="store_true", help="print the candidate counts and draw nothing")
@@ -270,14 +277,30 @@ def main():
         print(f"{len(control)} control and {len(data)} data lines")
         return
 
-    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
+    table = Path(args.table)
+    existing = table.read_text().splitlines() if table.exists() else []
     rows = [line for line in existing if re.match(r"^\| M\d+ ", line)]
-    taken = {line.split("|")[2].strip() for line in rows}
     next_id = 1 + max((int(line.split("|")[1].strip()[1:]) for line in rows), default=0)
+
+    # A line already in the table is not drawn again, also when it has moved since
+    taken = {line.split("|")[2].strip() for line in rows}
+    table_rows = read_table(table) if rows else []
+    for row in table_rows:
+        found = locate(ROOT, row)
+        if found is not None:
+            taken.add(f"{row['location'].split(':')[0]}:{found[0] + 1}")
     control = [row for row in control if row not in taken]
     data = [row for row in data if row not in taken]
-    drawn = [(row, "control") for row in shuf(control, args.count // 2, args.seed + "-control")]
-    drawn += [(row, "data") for row in shuf(data, args.count - args.count // 2, args.seed + "-data")]
+
+    control_count = args.count // 2
+    data_count = args.count - control_count
+    if args.fill is not None:
+        running = [row for row in table_rows if row["result"] not in LEFT and locate(ROOT, row) is not None]
+        control_count = max(0, args.fill // 2 - sum(row["kind"] == "control" for row in running))
+        data_count = max(0, args.fill - args.fill // 2 - sum(row["kind"] == "data" for row in running))
+        print(f"{len(running)} rows still run; drawing {control_count} control and {data_count} data lines")
+    drawn = [(row, "control") for row in shuf(control, control_count, args.seed + "-control")]
+    drawn += [(row, "data") for row in shuf(data, data_count, args.seed + "-data")]
 
     if not existing:
         existing = [
@@ -322,7 +345,9 @@ def main():
         added.append(f"| M{next_id:02d} | {row} | {kind} | {operator} | {cell(text)} | {cell(new)} | {unit_bench(file_name)} | waiting |")
         next_id += 1
     existing[end:end] = added
-    TABLE.write_text("\n".join(existing) + "\n")
+    table.write_text("\n".join(existing) + "\n")
+    for line in added:
+        print(line)
 
 
 if __name__ == "__main__":

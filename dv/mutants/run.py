@@ -210,10 +210,10 @@ def main():
     waived = [row for row in rows if row["result"].startswith("waived")]
     rows = [row for row in rows if row not in waived and row["result"] not in LEFT]
     if not rows and not waived:
-        # Units without rows have nothing to run; an empty table is an error
+        # Nothing to run is a check that did not run, also for a named unit
         print("no rows selected")
-        print("0 passed, 0 failed")
-        return 0 if args.units or args.ids else 1
+        print("0 passed, 1 failed")
+        return 1
 
     # One snapshot of the tree, so that every copy starts from the same text
     started = time.monotonic()
@@ -304,6 +304,10 @@ def main():
     (build / "results.json").write_text(json.dumps({"baselines": baselines, "rows": results}, indent=2))
     if args.record:
         write_results(table, rows, results)
+    # Rows that all left the table leave nothing that ran
+    if not passed and not failed:
+        print("no row ran")
+        failed = 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
