@@ -829,7 +829,10 @@ then carried out as described under fault parking.
        that the lookup walks instead
    * - 5
      - DESC_PARITY
-     - descriptor, sampler or level-table entry found with bad parity
+     - descriptor, sampler or level-table payload word found with bad parity
+       (each word of a lookup counts), border colour copy found with bad
+       parity, and descriptor or sampler entry whose tag and valid bit fail
+       their parity
    * - 6
      - FIFO_DBE
      - footprint FIFO entry retired with an uncorrectable payload word or
@@ -866,7 +869,8 @@ then carried out as described under fault parking.
        is picked to translate, its slot reference or page at AR issue, its
        slot reference at its first R beat, its word or slot reference when it
        closes after a translation fault or bus error, and the refetch entry's
-       request word
+       request word, and descriptor or sampler pin count first found
+       uncorrectable
 
 Textures in memory
 ==================
