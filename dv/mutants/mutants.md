@@ -32,19 +32,24 @@ moves to the list at the end.
 | M15 | rtl/units/abt_miss_pick.sv:27 | control | invert-rhs | `first_any = INDEX_W'(bit_index);` | `first_any = ~(INDEX_W'(bit_index));` | unit:miss | killed by unit:miss:fills |
 | M16 | rtl/units/abt_lod_lane.sv:164 | data | invert-rhs | `s1_log <= deriv_log;` | `s1_log <= ~(deriv_log);` | unit:lod | killed by unit:lod:test_magnification_and_minification |
 | M17 | rtl/units/abt_filter_fp_pkg.sv:313 | data | invert-rhs | `packed_value = {5'd0, wide[MANT_W+10:MANT_W+1]};` | `packed_value = ~({5'd0, wide[MANT_W+10:MANT_W+1]});` | unit:filter | killed by unit:filter:nearest_formats |
-| M18 | rtl/units/abt_cube_fadd.sv:183 | data | invert-rhs | `sum = {s2_sign, 31'd0};` | `sum = ~({s2_sign, 31'd0});` | unit:lod | killed by unit:lod:test_cube_zero_derivatives |
+| M18 | rtl/lib/abt_fp32_add.sv:183 | data | invert-rhs | `sum = {s2_sign, 31'd0};` | `sum = ~({s2_sign, 31'd0});` | unit:lod | killed by unit:lod:test_cube_zero_derivatives |
 | M19 | rtl/units/abt_cube_face.sv:140 | data | invert-rhs | `select.sc_negate = point[2][31];` | `select.sc_negate = ~(point[2][31]);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M20 | rtl/units/abt_filter_fp_pkg.sv:267 | data | zero-to-one | `found = 1'b0;` | `found = 1'b1;` | unit:filter | killed by unit:filter:nearest_formats |
 | M21 | rtl/units/abt_miss_refetch.sv:311 | data | minus-to-plus | `pa_code[ECC_DATA_W-1:LINE_PA_W]};` | `pa_code[ECC_DATA_W+1:LINE_PA_W]};` | unit:miss | waived: the line only feeds the lint sink unused_bits, which has no load, so no output can change |
-| M22 | rtl/units/abt_cube_fmul.sv:31 | data | invert-rhs | `assign exp_a = a[30:23];` | `assign exp_a = ~(a[30:23]);` | unit:lod | killed by unit:lod:test_cube_faces |
+| M22 | rtl/lib/abt_fp32_mul.sv:31 | data | invert-rhs | `assign exp_a = a[30:23];` | `assign exp_a = ~(a[30:23]);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M23 | rtl/units/abt_cube_recip.sv:50 | data | invert-rhs | `assign seed_fraction = RECIP_SEED[value[22:22-RECIP_INDEX_W+1]][RECIP_SEED_W-2:0];` | `assign seed_fraction = ~(RECIP_SEED[value[22:22-RECIP_INDEX_W+1]][RECIP_SEED_W-2:0]);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M24 | rtl/units/abt_data.sv:461 | data | invert-rhs | `pass_emit = pass_next;` | `pass_emit = ~(pass_next);` | unit:cache | killed by unit:cache:same_line_twice |
 | M25 | rtl/units/abt_addr_coord.sv:181 | data | invert-rhs | `part_low_1 <= PART_W'(probe_pos[PROBE_POS_W-2:0]) * PART_W'(step[HALF_MANT_W-1:0]);` | `part_low_1 <= ~(PART_W'(probe_pos[PROBE_POS_W-2:0]) * PART_W'(step[HALF_MANT_W-1:0]));` | unit:addr | killed by unit:addr:test_anisotropic_trilinear |
 | M26 | rtl/units/abt_decode.sv:212 | data | invert-rhs | `color = '0;` | `color = ~('0);` | unit:filter | killed by unit:filter:nearest_formats |
 | M27 | rtl/units/abt_utlb.sv:347 | data | invert-rhs | `assign mmu_req_id = mmu_req_id_q;` | `assign mmu_req_id = ~(mmu_req_id_q);` | unit:utlb | killed by unit:utlb:hits_and_page_sizes |
-| M28 | rtl/units/abt_cube_fadd.sv:179 | data | invert-rhs | `sum = s2_special_value;` | `sum = ~(s2_special_value);` | unit:lod | killed by unit:lod:test_special_values |
+| M28 | rtl/lib/abt_fp32_add.sv:179 | data | invert-rhs | `sum = s2_special_value;` | `sum = ~(s2_special_value);` | unit:lod | killed by unit:lod:test_special_values |
 | M29 | rtl/units/abt_fe.sv:404 | data | invert-rhs | `assign unused = ram_single_error ^ out_in_ready ^ fault_in_ready ^ (^fault_count);` | `assign unused = ~(ram_single_error ^ out_in_ready ^ fault_in_ready ^ (^fault_count));` | unit:ctrl | waived: the line only feeds a lint sink with no load, so no output can change |
 | M30 | rtl/units/abt_filter.sv:628 | data | invert-rhs | `result_next.data = '0;` | `result_next.data = ~('0);` | unit:filter | killed by unit:filter:nearest_formats |
+| M31 | rtl/units/abt_miss_route.sv:175 | control | invert-rhs | `assign client_last = last_q;` | `assign client_last = ~(last_q);` | unit:miss | waiting |
+| M32 | rtl/units/abt_miss_route.sv:165 | control | invert-rhs | `assign fill_valid = write;` | `assign fill_valid = ~(write);` | unit:miss | waiting |
+| M33 | rtl/units/abt_miss_ar.sv:226 | control | invert-rhs | `assign refetch_go = ar_load && refetch_want;` | `assign refetch_go = ~(ar_load && refetch_want);` | unit:miss | waiting |
+| M34 | rtl/units/abt_data.sv:463 | data | invert-rhs | `pass_emit.fault_va = bus_va_next;` | `pass_emit.fault_va = ~(bus_va_next);` | unit:cache | waiting |
+| M35 | rtl/units/abt_cube_layer.sv:19 | data | invert-rhs | `assign mantissa = {1'b1, r[22:0]};` | `assign mantissa = ~({1'b1, r[22:0]});` | unit:lod | waiting |
 
 ## Notes on the results
 
@@ -52,6 +57,10 @@ Every RTL and checker file was run through verible-verilog-format after the
 table was drawn. The formatter changed only spacing on the rows' lines and
 wrapped none of them, so each row keeps its fault and its text, and its
 location was moved to the formatted line number.
+
+The FP32 adder and multiplier of the cube front moved unchanged into rtl/lib as
+abt_fp32_add.sv and abt_fp32_mul.sv, so M18, M22 and M28 name those files now.
+Their lines and faults are the same.
 
 M02 and M18 survived their first run. M02 is now caught by inv_busy_per_bit in
 dv/unit/ctrl/test_guard.py, which sets one INVALIDATE bit at a time, and M18 by
