@@ -42,6 +42,9 @@ def line_data(pa_line, beat, version=0):
     return random.Random((pa_line << 8) | (beat << 4) | version).getrandbits(512)
 
 
+# Cycles one case may take before the watchdog fails it
+CYCLE_LIMIT = 50000
+
 class Bench:
     def __init__(self, dut, seed=1):
         self.dut = dut
@@ -178,6 +181,8 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
+            # Cycle watchdog: the longest case needs about 6,200 cycles
+            assert self.cycle < CYCLE_LIMIT, f"watchdog: case still running after {CYCLE_LIMIT} cycles"
 
             # Tag stage and data store requests
             if self.alloc_current is None and self.alloc_queue:

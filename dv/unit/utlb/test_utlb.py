@@ -19,6 +19,9 @@ PAGE_4K = 0
 PAGE_64K = 1
 
 
+# Cycles one case may take before the watchdog fails it
+CYCLE_LIMIT = 100000
+
 class Mmu:
     """Page tables, and walks answered after a latency in any order."""
 
@@ -106,6 +109,8 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
+            # Cycle watchdog, far above the longest case
+            assert self.cycle < CYCLE_LIMIT, f"watchdog: case still running after {CYCLE_LIMIT} cycles"
 
             # Drive this cycle's inputs
             if self.current is None and self.queue:
