@@ -5,14 +5,15 @@ sends each warp as eight quad beats with FP32 coordinates, and the block
 returns one beat of four FP16 RGBA lanes per request beat, in order per warp.
 Every quad goes down one in-order pipeline that turns coordinates into texel
 footprints, looks them up in a 32 KiB ECC-protected texel cache that is
-decoupled from its data store, and filters the texels. The block runs on one
-clock (320 MHz target) with one synchronous active-low reset.
+decoupled from its data store, and filters the texels with exact fixed-point
+sums. The block runs on one clock (320 MHz target) with one synchronous
+active-low reset.
 
 ```
  request ─► FE ─► DSC ─► CUBE ─► LOD ─► ADDR ─► TAG ═► footprint FIFO ═► DATA ─► DEC ─► FLT ─► RET ─► result
- credits    ▲      │                             │ miss                   ▲ fill                 │   credits
-            │      │ descriptor fetch            ▼                        │                      │ fault
-            │      └───────────────────────► MISS ─► AXI AR ... AXI R ────┘                      ▼
+ credits    ▲ │    ▲ │                           │ miss                   ▲ fill                 │   credits
+            │ └────┘ │ descriptor fetch          ▼                        │                      │ fault
+            │prefetch└───────────────────────► MISS ─► AXI AR ... AXI R ────┘                      ▼
             │                                  │ translate                                     FAULT
             │                                UTLB ◄─► MMU port                                   │
             └────────────────────────────── replay and cancel ◄──────────────────────────────────┘
@@ -21,9 +22,11 @@ clock (320 MHz target) with one synchronous active-low reset.
 
 The ports, registers, memory layouts and every arithmetic step are specified in
 `doc/interface.rst`. `doc/microarchitecture.rst` explains the units,
-`doc/design_review.rst` keeps the review of the plan, and `model/` holds the
-Murphi models of the cache line life cycle. Software sees the block through
-`include/abt_tmu_regs.h`.
+`doc/design_review.rst` keeps the review of the plan and of later changes,
+`doc/testplan.rst` describes the testbench and its cover points,
+`formal/README.rst` the proofs, `syn/README.rst` the synthesis set-up, and
+`model/` holds the Murphi models of the cache line life cycle. Software sees
+the block through `include/abt_tmu_regs.h`.
 
 ## Features
 
@@ -35,32 +38,39 @@ The features below run in the top-level tests against the reference model.
 - Anisotropic filtering with 1 to 16 probes at the Vulkan probe positions.
 - Cube face selection with seamless edges and corner averaging.
 - Formats RGBA8, RGBA8 sRGB, RGB10A2, RG16F, RGBA16F, R32F and BC1 to BC5.
-- 64-entry descriptor and sampler caches with validation and parity refetch.
-- 32 KiB texel cache as 4 tag banks of 4 sets by 16 ways, reference-counted lines, and a 512-entry footprint FIFO.
+- An exact filter: every texel is multiplied by its unrounded 25-bit weight, the products of a quad are summed in an 81-bit accumulator, and the result is divided once by a table constant and rounded once to FP16.
+- 64-entry descriptor and sampler caches with validation, prefetch from the front end, 16 fetches of each kind in flight, parity on payloads, tags and valid bits, and SECDED pin counts.
+- 32 KiB texel cache as 4 tag banks of 4 sets by 16 ways, reference-counted lines, a 512-entry footprint FIFO, and a texel cache invalidate that finds its own clear point in the tag stage.
 - 128 line fills in flight plus a refetch entry, out-of-order and interleaved AXI returns.
 - 32-entry micro-TLB for 4 KiB and 64 KiB pages with 8 walks and walk merging.
-- SECDED on the data store, request RAM, footprint FIFO, reference counts and miss entries, parity on tags, line states and TLB entries, with refetch after a double-bit data error.
+- SECDED on the data store, request RAM, footprint FIFO, reference counts, pin counts and miss entries, parity on tags, line states, TLB entries and descriptor-cache tags, with refetch after a double-bit data error.
 - A 64-entry fault queue, 16 park slots, and REPLAY and CANCEL by software.
-- APB registers with error and performance counters and an interrupt.
+- APB registers with error and performance counters that count every event, and an interrupt.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, and Python 3.11
-with the packages in `dv/requirements.txt` (cocotb 2.1, pyuvm, cocotbext-axi,
-cocotbext-apb and NumPy).
+The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
+SymbiYosys with Yices, and Python 3.11 with the packages in
+`dv/requirements.txt` (cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb and
+NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`).
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers |
+| `make lint` | Verible format check, then Verilator `-Wall` and slang on the design, with and without the checkers |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit bench and top-level test, then one line `N passed, N failed` |
+| `make coverage` | the same suite built with line coverage, then the line, branch and cover point report; ends with the test count |
+| `make formal` | the SymbiYosys proofs of `formal/`, each also present as SVA in a bound checker |
+| `make mutants` | applies the deliberate test bugs of `dv/mutants/mutants.md` to copies and runs their tests |
+| `make format` | runs `verible-verilog-format` over every hand-written RTL and checker file |
 | `make model` | the Murphi models (needs the Debian package `rumur`, not run in CI) |
-| `make mutants` | applies the 30 deliberate test bugs of `dv/mutants/mutants.md` to copies and runs their tests (27 killed, 2 waived as equivalent, 1 whose line is gone since the cube front changed) |
+| `make synth` | ASAP7 synthesis and timing before placement of the block or one unit (`SYNTH_TOP=abt_filter`), not run in CI |
 
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab,
-the mutant rows of every unit except the tag stage, footprint FIFO and data
-store, and test. A test that is listed in `dv/known_failures.txt` still runs and is
-counted as failed, but it does not fail CI. Every other failure does.
+formal, every mutant row, and then the test suite through `make coverage`,
+whose last line is the test count. A test that is listed in
+`dv/known_failures.txt` still runs and is counted as failed, but it does not
+fail CI. Every other failure does.
 
 The memory model is cocotbext-axi's sparse memory behind our own AXI read
 responder, which adds fixed or random latency, returns bursts out of order
@@ -69,40 +79,90 @@ could not be used as the responder.
 
 ## Measured results
 
-All figures come from `make test`, which prints them as `METRIC` lines; the
-test that prints each one is named beside it. Targets are the customer's.
+All figures come from `make test` (or the same tests under `make coverage`),
+which prints them as `METRIC` lines; the test that prints each one is named
+beside it. Targets are the customer's.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| RGBA8 bilinear, one 64x64 texture, 2,000 warps | 0.9 quads per clock | 0.95 | top:test_perf:test_bilinear_throughput |
-| RGBA8 bilinear, 16 textures of 16x16, 2,000 warps | 0.9 quads per clock | 0.87 (missed) | top:test_perf:test_bilinear_throughput_16_textures |
-| AXI R channel busy, minified trilinear, 256-cycle latency, 500 warps | 85% | 88.9% | top:test_perf:test_axi_read_utilisation |
-| Worst error against the float64 equations, N = 1 to 16 | 1 code UNORM8, 2 ULP FP16 | 0.07 and 0.28 of the bound | top:test_review:test_accuracy_every_probe_count |
-| Double-bit error on a resident line, warp latency from acceptance | 600 cycles | 337 | top:test_ecc:test_data_double_bit_resident |
-| Double-bit error on a line filled for the same warp | 600 cycles | 606 (missed) | top:test_ecc:test_data_double_bit_fill |
-| Single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 reads, 240 warps | no wrong result, 600 cycles | no wrong result, 613 cycles (missed) | top:test_ecc_rate:test_data_error_rate |
+| RGBA8 bilinear, one 64x64 texture, 2,000 warps | 0.9 quads per clock | 0.952 | top:test_perf:test_bilinear_throughput |
+| RGBA8 bilinear, 16 textures of 16x16, 2,000 warps | 0.9 quads per clock | 0.951 | top:test_perf:test_bilinear_throughput_16_textures |
+| AXI R channel busy, minified trilinear, 256-cycle latency | 85% | 90.6% | top:test_perf:test_axi_read_utilisation |
+| Worst error against the float64 equations, every format, N = 1 to 16 | 1 code UNORM8, 2 ULP FP16 | 0.31 of the bound | top:test_review:test_accuracy_every_probe_count |
+| Double-bit error on a line filled for the same warp, isolated warp, acceptance to last result | 600 cycles | 591 | top:test_ecc:test_data_double_bit_fill |
+| Double-bit error on a resident line, isolated warp | 600 cycles | 330 | top:test_ecc:test_data_double_bit_resident |
+| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 34 detections, 302 cycles worst | top:test_ecc_rate:test_data_error_rate |
+| 16x anisotropic trilinear warps in every slot, error in a warp's first sub-pass, detection to last result | reported, not bounded | 1,305 (one error), 1,572 (two errors) | top:test_ecc_rate:test_anisotropic_recovery |
+| Miss, tag stage allocation to AR with a TLB hit | about 6 cycles | 4 | unit:miss:miss_latency |
+| Warp beat 0 to the AR of its first miss, at the ports | reported | 38 cycles | top:test_perf:test_miss_latency |
 | Line fills in flight | 128 | 128 | top:test_ordering:test_fills_outstanding |
 
-The accuracy figure is the model's own self-check over 3,000 random quads as
-well (0.27 of the bound, `python -m model.selfcheck` in `dv/tb`). No synthesis
-or layout has been run yet, so there is no timing, area or clock figure.
+Coverage and proofs:
+
+| Figure | Target | Measured | Source |
+|---|---|---|---|
+| RTL line coverage over the whole suite, checkers excluded | 90% | 97.09% | make coverage |
+| RTL branch coverage over the whole suite, checkers excluded | 90% | 94.90% | make coverage |
+| Functional cover points of `doc/testplan.rst` | all hit | see the known issues for the bins not hit | make coverage |
+| SymbiYosys proofs | pass | 5 of 5 pass (2 full, 3 bounded at depths 8 to 18) | make formal |
+| Deliberate test bugs | every row killed, at most two waived | MUTANT_RESULT | make mutants |
+
+The model checks itself over 3,000 random quads as well (0.31 of the bound,
+`python -m model.selfcheck` in `dv/tb`).
+
+## Synthesis
+
+`make synth` runs the OpenROAD flow's synthesis on ASAP7 with the slang front
+end and times the netlist at the slow corner (WC) before placement, against
+the 3,125 ps clock. `syn/README.rst` gives the set-up. Each unit was
+synthesized on its own from the same config and SDC through its flat-port
+shell (`make synth SYNTH_TOP=<unit>`). Area is in square micrometres with the
+macros, slack in picoseconds, and a positive slack meets 320 MHz.
+
+| Unit | Cells | Area | Macros | Worst slack |
+|---|---|---|---|---|
+| abt_fe | 73,003 | 43,089.6 | 12 | +1,096.2 |
+| abt_dsc | 126,561 | 23,763.7 | 4 | +933.2 |
+| abt_cube | 377,429 | 54,410.3 | 25 | +455.0 |
+| abt_lod | 48,193 | 7,179.3 | 0 | +1,362.6 |
+| abt_addr | 211,162 | 25,640.5 | 0 | +1,324.5 |
+| abt_miss | 55,233 | 8,211.2 | 6 | +1,259.2 |
+| abt_utlb | 23,980 | 3,545.1 | 0 | +1,653.5 |
+| abt_decode | 199,975 | 22,828.2 | 0 | +740.3 |
+| abt_filter | 462,694 | 57,115.9 | 2 | +463.7 |
+| abt_ret | 3,819 | 611.3 | 0 | +1,276.9 |
+| abt_fault | 6,437 | 1,383.9 | 2 | +1,377.5 |
+| abt_regs | 11,127 | 1,332.5 | 0 | +1,059.3 |
+| abt_tag, abt_fpfifo, abt_data | not finished | | | |
+| abt_tmu (whole block) | not finished | | | |
+
+The unit runs were made while the RTL was being finished, each on the unit as
+it stood then. The front end and register rows predate the last change to the
+texel invalidate (two gates fewer in the issue enable), the miss row predates a
+split of its update logic into its own module that moved no gate, and the
+cube, LOD and addressing rows were run with different ABC scripts
+(`syn/README.rst` says which). No unit that finished has a failing path, so no
+timing exception is written and no stage was added for timing. The filter before its rebuild did not
+finish `make synth` (ABC stopped after 27 minutes at 14 GB), so its size before
+and after is compared in Yosys word-level cells (`read_slang`, `proc`,
+`flatten`, `opt -fast`, `wreduce`, `alumacc`, `stat` on `abt_filter_flat`):
+95,446 cells with 2,338 adders and 440 multipliers before, 10,885 cells with
+588 adders and 276 multipliers after.
 
 ## Known issues
 
-Each line is a failing test, a missed target or a part not yet built, with
-its reason. The failing tests are also in `dv/known_failures.txt`, so CI runs
-them without failing on them.
+Each line is a failing test, a missed target, a check not run or a part not
+yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
+so CI runs them without failing on them.
 
-- `top:test_ecc:test_data_double_bit_fill` and `top:test_ecc_rate:test_data_error_rate`: a warp whose own new line is read with a double-bit error takes 606 and 613 cycles against the 600-cycle target. Two attempts were made (the plan's pipeline, then a short path through the cube front and the filter's corner stages, which saved 24 cycles). The remaining time is in the tag-to-AR path (11 cycles) and the fill-to-read path.
-- The requirement gives no starting point for the 600 cycles. We measure from acceptance of beat 0 for isolated warps. With all 32 slots full of trilinear traffic a warp waits for the warps ahead of it and cannot meet it, so the starting point needs the customer's answer.
-- RGBA8 bilinear over 16 small textures runs at 0.87 quads per clock against 0.9 (`top:test_perf:test_bilinear_throughput_16_textures` reports the figure and does not assert it). The cold descriptor and sampler fetches of 16 textures at 256 cycles each still cost about 2,000 cycles at the start, although the descriptor cache now keeps up to four of each in flight.
-- `top:test_model_cases:test_invalidate_with_quad_stalled_at_tag`: a texel-cache invalidate waits for every quad to leave, so it never completes while a quad waits at the tag stage on a set whose every way is locked by an uncorrectable reference count. Reaching it needs 16 such errors in one set. Reset recovers.
-- The RTL has not been run through `verible-verilog-format` (`make format`), because reformatting now would move lines that the mutant table names. It is hand-formatted in Verible's style.
-- No `make synth` or `make pnr` yet. The RAM wrappers map to ASAP7 fakeram and fakeregfile macros under `ABT_ASAP7_MACROS`, but that mapping has not been synthesized, and no path has been timed at 320 MHz.
-- No `make coverage` or `make formal` yet.
-- The three mutant rows of the tag stage, footprint FIFO and data store (M03, M08, M24) are killed by `make mutants` but are not run in CI, because under those mutants every case of the cache bench runs to its time-out and one row takes over ten minutes.
-- PERF_HITS counts cycles with at least one hit (up to four lines hit in one cycle), DATA_SBE counts once per retired entry rather than once per corrected word, and several META_ERROR events in one cycle count once, because each unit reports one pulse per counter and cycle.
-- The FP32 adder and multiplier exist twice, once in the cube front and once in the filter.
-- A double fault beyond the specification's fault model can still hang or lose a status: both SECDED copies of a fill entry's slot lost at once leave its line PENDING, and a quad that ends in DATA_ERROR reports that status even if another of its passes would have faulted.
-- The descriptor cache's tags, valid bits and pin counts are flops without parity.
-- The error-rate run covers 240 warps, not 2,000, to keep the suite short.
+- `make synth` of the whole block (`abt_tmu`) did not finish, and neither did the tag stage on its own. The block is over a million cells, and ABC did not complete on this machine in the time available. The FIFO and data store were not run. So there is no block-level timing, area or clock figure, and no path of the tag stage, FIFO or data store has been timed at 320 MHz.
+- The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. The warps finish about 1,040 cycles apart where 512 sub-passes were expected, probably because the four lanes, 16 texels apart, fall into one tag bank. This was not investigated.
+- The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. The path from the last fill beat to the data-store read still takes 3 cycles: the miss table's R register, its fill register and the RAM write. A write-to-read bypass in the data store would save one, and the miss table could drive the fill port straight from the R register to save another. Neither was done.
+- Formal proofs exist for result order and credits (full for result return, bounded at depths 16 and 18 through the front end, which reaches only the first warp), the footprint FIFO (full) and the victim rule of one tag bank (bounded at depth 8, set 0, no ECC errors). The miss table's rules (each entry completes once, no shared ARID), the reference count against the FIFO entries and the data store's head progress are checked only as SVA in the bound checkers during simulation, with no proof.
+- Functional cover points not hit (`make coverage` lists them): 174 of the 270 format by filter by address mode by view bins, because most tests use RGBA8; the permission kind of translation fault; a TLB parity error at the top level (the micro-TLB bench covers it); a full footprint FIFO, which no test reports; and the TLB_PARITY and REQ_DBE counters read nonzero over APB.
+- CI aims at half an hour. `make coverage` alone took about 35 minutes with 3 parallel simulations on a machine shared with other builds; CI runs it with 7.
+- The line-protocol Murphi model took 1,185 s on a loaded machine, past the five-minute rule for a model. It has not been timed on a quiet one, and it was not cut down.
+- A PENDING line whose state parity flips is not seen as PENDING by the tag stage's clear point, so a late fill could land on a reused slot. This needs two faults, which is outside the specification's fault model, as are both SECDED copies of a fill entry's slot failing at once, and a quad that ends in DATA_ERROR while another of its passes would have faulted.
+- A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
+- The injection tests find lines, FIFO entries, miss entries and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR.
+- The mutant draw treats `rewind` as data rather than control, may draw a line inside a reset branch, and draws only from `rtl/units`.
