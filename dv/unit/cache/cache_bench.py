@@ -328,6 +328,8 @@ class CacheBench:
         out["info"] = {key: value for key, value in last["info"].items()}
         status = ct.STATUS_OK
         xlate_rank = None
+        bus_rank = None
+        bus_va = 0
         check_raw = {}
         for sub in subs:
             status = merge_status(status, sub["info"]["status"])
@@ -353,9 +355,15 @@ class CacheBench:
                         out["fault_va"] = line_va << 7
                 elif line_va in self.miss.bus_vas:
                     status = merge_status(status, ct.STATUS_BUS_ERROR)
+                    if bus_rank is None or rank < bus_rank:
+                        bus_rank = rank
+                        bus_va = line_va << 7
                 elif line_va in self.miss.data_vas:
                     status = merge_status(status, ct.STATUS_DATA_ERROR)
         out["info"]["status"] = status
+        # Without a translation fault the pass carries the first bus-error line, or zero
+        if not out["xlate_fault"]:
+            out["fault_va"] = bus_va
         return out, check_raw
 
     def check_pass(self, got):
@@ -384,7 +392,7 @@ class CacheBench:
         for field in ("mark", "info", "xlate_fault", "texel"):
             if got[field] != want[field]:
                 self.mismatches.append((field, got["info"]["id"], got[field], want[field]))
-        if want["xlate_fault"] and got["fault_va"] != want["fault_va"]:
+        if got["fault_va"] != want["fault_va"]:
             self.mismatches.append(("fault_va", hex(got["fault_va"]), hex(want["fault_va"])))
         if want["info"]["status"] == ct.STATUS_OK:
             for texel, row in check_raw.items():

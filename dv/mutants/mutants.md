@@ -15,7 +15,7 @@ moves to the list at the end.
 
 | Id | Location | Kind | Operator | Old text | New text | Test | Result |
 |---|---|---|---|---|---|---|---|
-| M01 | rtl/units/abt_dsc.sv:626 | control | invert-rhs | `samp_valid[read.samp_entry] <= 1'b0;` | `samp_valid[read.samp_entry] <= ~(1'b0);` | unit:dsc | killed by unit:dsc:parity_refetch |
+| M01 | rtl/units/abt_dsc.sv:626 | control | invert-rhs | `samp_valid[read.samp_entry] <= 1'b0;` | `samp_valid[read.samp_entry] <= ~(1'b0);` | unit:dsc | line gone |
 | M02 | rtl/units/abt_regs.sv:293 | control | or-to-and | `status[3] = texel_pending \|\| desc_pending \|\| tlb_pending;` | `status[3] = texel_pending && desc_pending \|\| tlb_pending;` | unit:ctrl | killed by unit:ctrl:inv_busy_per_bit |
 | M03 | rtl/units/abt_fpfifo.sv:205 | control | not-drop | `if (!rd.rewind) begin` | `if (rd.rewind) begin` | unit:cache | killed by unit:cache:same_line_twice |
 | M04 | rtl/units/abt_addr_split.sv:79 | control | eq-to-ne | `last_take = (remaining & ~take) == '0;` | `last_take = (remaining & ~take) != '0;` | unit:addr | killed by unit:addr:test_one_texel_level |
@@ -28,13 +28,13 @@ moves to the list at the end.
 | M11 | rtl/units/abt_dsc.sv:308 | control | not-drop | `end else if (!samp_hit) begin` | `end else if (samp_hit) begin` | unit:dsc | killed by unit:dsc:hits_and_fills |
 | M12 | rtl/units/abt_cube.sv:276 | control | eq-to-ne | `assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | `assign exit_cube = (delay_out.tex.view != VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M13 | rtl/units/abt_regs.sv:353 | control | not-drop | `assign pslverr = access && !mapped;` | `assign pslverr = access && mapped;` | unit:ctrl | killed by unit:ctrl:reset_values |
-| M14 | rtl/units/abt_miss_route.sv:143 | control | invert-rhs | `assign fill_valid = fill_valid_q;` | `assign fill_valid = ~(fill_valid_q);` | unit:miss | killed by unit:miss:fills |
+| M14 | rtl/units/abt_miss_route.sv:143 | control | invert-rhs | `assign fill_valid = fill_valid_q;` | `assign fill_valid = ~(fill_valid_q);` | unit:miss | line gone |
 | M15 | rtl/units/abt_miss_pick.sv:27 | control | invert-rhs | `first_any = INDEX_W'(bit_index);` | `first_any = ~(INDEX_W'(bit_index));` | unit:miss | killed by unit:miss:fills |
 | M16 | rtl/units/abt_lod_lane.sv:164 | data | invert-rhs | `s1_log <= deriv_log;` | `s1_log <= ~(deriv_log);` | unit:lod | killed by unit:lod:test_magnification_and_minification |
-| M17 | rtl/units/abt_filter_fp_pkg.sv:313 | data | invert-rhs | `packed_value = {5'd0, wide[MANT_W+10:MANT_W+1]};` | `packed_value = ~({5'd0, wide[MANT_W+10:MANT_W+1]});` | unit:filter | killed by unit:filter:nearest_formats |
+| M17 | rtl/units/abt_filter_fp_pkg.sv:313 | data | invert-rhs | `packed_value = {5'd0, wide[MANT_W+10:MANT_W+1]};` | `packed_value = ~({5'd0, wide[MANT_W+10:MANT_W+1]});` | unit:filter | line gone |
 | M18 | rtl/lib/abt_fp32_add.sv:183 | data | invert-rhs | `sum = {s2_sign, 31'd0};` | `sum = ~({s2_sign, 31'd0});` | unit:lod | killed by unit:lod:test_cube_zero_derivatives |
 | M19 | rtl/units/abt_cube_face.sv:140 | data | invert-rhs | `select.sc_negate = point[2][31];` | `select.sc_negate = ~(point[2][31]);` | unit:lod | killed by unit:lod:test_cube_faces |
-| M20 | rtl/units/abt_filter_fp_pkg.sv:267 | data | zero-to-one | `found = 1'b0;` | `found = 1'b1;` | unit:filter | killed by unit:filter:nearest_formats |
+| M20 | rtl/units/abt_filter_fp_pkg.sv:267 | data | zero-to-one | `found = 1'b0;` | `found = 1'b1;` | unit:filter | line gone |
 | M21 | rtl/units/abt_miss_refetch.sv:311 | data | minus-to-plus | `pa_code[ECC_DATA_W-1:LINE_PA_W]};` | `pa_code[ECC_DATA_W+1:LINE_PA_W]};` | unit:miss | waived: the line only feeds the lint sink unused_bits, which has no load, so no output can change |
 | M22 | rtl/lib/abt_fp32_mul.sv:31 | data | invert-rhs | `assign exp_a = a[30:23];` | `assign exp_a = ~(a[30:23]);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M23 | rtl/units/abt_cube_recip.sv:50 | data | invert-rhs | `assign seed_fraction = RECIP_SEED[value[22:22-RECIP_INDEX_W+1]][RECIP_SEED_W-2:0];` | `assign seed_fraction = ~(RECIP_SEED[value[22:22-RECIP_INDEX_W+1]][RECIP_SEED_W-2:0]);` | unit:lod | killed by unit:lod:test_cube_faces |
@@ -45,11 +45,11 @@ moves to the list at the end.
 | M28 | rtl/lib/abt_fp32_add.sv:179 | data | invert-rhs | `sum = s2_special_value;` | `sum = ~(s2_special_value);` | unit:lod | killed by unit:lod:test_special_values |
 | M29 | rtl/units/abt_fe.sv:404 | data | invert-rhs | `assign unused = ram_single_error ^ out_in_ready ^ fault_in_ready ^ (^fault_count);` | `assign unused = ~(ram_single_error ^ out_in_ready ^ fault_in_ready ^ (^fault_count));` | unit:ctrl | waived: the line only feeds a lint sink with no load, so no output can change |
 | M30 | rtl/units/abt_filter.sv:628 | data | invert-rhs | `result_next.data = '0;` | `result_next.data = ~('0);` | unit:filter | killed by unit:filter:nearest_formats |
-| M31 | rtl/units/abt_miss_route.sv:175 | control | invert-rhs | `assign client_last = last_q;` | `assign client_last = ~(last_q);` | unit:miss | waiting |
-| M32 | rtl/units/abt_miss_route.sv:165 | control | invert-rhs | `assign fill_valid = write;` | `assign fill_valid = ~(write);` | unit:miss | waiting |
-| M33 | rtl/units/abt_miss_ar.sv:226 | control | invert-rhs | `assign refetch_go = ar_load && refetch_want;` | `assign refetch_go = ~(ar_load && refetch_want);` | unit:miss | waiting |
-| M34 | rtl/units/abt_data.sv:463 | data | invert-rhs | `pass_emit.fault_va = bus_va_next;` | `pass_emit.fault_va = ~(bus_va_next);` | unit:cache | waiting |
-| M35 | rtl/units/abt_cube_layer.sv:19 | data | invert-rhs | `assign mantissa = {1'b1, r[22:0]};` | `assign mantissa = ~({1'b1, r[22:0]});` | unit:lod | waiting |
+| M31 | rtl/units/abt_miss_route.sv:175 | control | invert-rhs | `assign client_last = last_q;` | `assign client_last = ~(last_q);` | unit:miss | killed by unit:miss:descriptor_client |
+| M32 | rtl/units/abt_miss_route.sv:165 | control | invert-rhs | `assign fill_valid = write;` | `assign fill_valid = ~(write);` | unit:miss | killed by unit:miss:fills |
+| M33 | rtl/units/abt_miss_ar.sv:226 | control | invert-rhs | `assign refetch_go = ar_load && refetch_want;` | `assign refetch_go = ~(ar_load && refetch_want);` | unit:miss | killed by unit:miss:fills |
+| M34 | rtl/units/abt_data.sv:463 | data | invert-rhs | `pass_emit.fault_va = bus_va_next;` | `pass_emit.fault_va = ~(bus_va_next);` | unit:cache | killed by unit:cache:same_line_twice |
+| M35 | rtl/units/abt_cube_layer.sv:19 | data | invert-rhs | `assign mantissa = {1'b1, r[22:0]};` | `assign mantissa = ~({1'b1, r[22:0]});` | unit:lod | killed by unit:lod:test_lane_mask_and_status |
 
 ## Notes on the results
 
@@ -61,6 +61,11 @@ location was moved to the formatted line number.
 The FP32 adder and multiplier of the cube front moved unchanged into rtl/lib as
 abt_fp32_add.sv and abt_fp32_mul.sv, so M18, M22 and M28 name those files now.
 Their lines and faults are the same.
+
+M34 survived its first run, because the cache bench checked the fault address
+of a pass only for translation faults. The bench now also expects the address
+of the first bus-error line of a pass (zero when there is none), and
+same_line_twice catches it.
 
 M02 and M18 survived their first run. M02 is now caught by inv_busy_per_bit in
 dv/unit/ctrl/test_guard.py, which sets one INVALIDATE bit at a time, and M18 by
