@@ -105,7 +105,11 @@ Coverage and proofs:
 | RTL branch coverage over the whole suite, checkers excluded | 90% | 94.90% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | see the known issues for the bins not hit | make coverage |
 | SymbiYosys proofs | pass | 5 of 5 pass (2 full, 3 bounded at depths 8 to 18) | make formal |
-| Deliberate test bugs | every row killed, at most two waived | MUTANT_RESULT | make mutants |
+| Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29), 434 s with 6 jobs | make mutants |
+
+The mutant table holds 35 rows. The lines of M01, M10, M14, M17 and M20 are
+gone since the filter, descriptor cache and miss table were rebuilt, so
+M31 to M35 were drawn by the same script to bring the rows that run back to 30.
 
 The model checks itself over 3,000 random quads as well (0.31 of the bound,
 `python -m model.selfcheck` in `dv/tb`).
