@@ -68,7 +68,9 @@ NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`)
 
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab,
 formal, every mutant row, and then the test suite through `make coverage`,
-whose last line is the test count. A test that is listed in
+whose last line is the test count. On a clean clone on an 8-core machine the
+whole of `.ci/run` took 24 minutes (formal 2, mutants 7, the suite under
+coverage 15). A test that is listed in
 `dv/known_failures.txt` still runs and is counted as failed, but it does not
 fail CI. Every other failure does.
 
@@ -164,7 +166,6 @@ so CI runs them without failing on them.
 - The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. The path from the last fill beat to the data-store read still takes 3 cycles: the miss table's R register, its fill register and the RAM write. A write-to-read bypass in the data store would save one, and the miss table could drive the fill port straight from the R register to save another. Neither was done.
 - Formal proofs exist for result order and credits (full for result return, bounded at depths 16 and 18 through the front end, which reaches only the first warp), the footprint FIFO (full) and the victim rule of one tag bank (bounded at depth 8, set 0, no ECC errors). The miss table's rules (each entry completes once, no shared ARID), the reference count against the FIFO entries and the data store's head progress are checked only as SVA in the bound checkers during simulation, with no proof.
 - Functional cover points not hit (`make coverage` lists them): 174 of the 270 format by filter by address mode by view bins, because most tests use RGBA8; the permission kind of translation fault; a TLB parity error at the top level (the micro-TLB bench covers it); a full footprint FIFO, which no test reports; and the TLB_PARITY and REQ_DBE counters read nonzero over APB.
-- CI aims at half an hour. `make coverage` alone took about 35 minutes with 3 parallel simulations on a machine shared with other builds; CI runs it with 7.
 - The line-protocol Murphi model took 1,185 s on a loaded machine, past the five-minute rule for a model. It has not been timed on a quiet one, and it was not cut down.
 - A PENDING line whose state parity flips is not seen as PENDING by the tag stage's clear point, so a late fill could land on a reused slot. This needs two faults, which is outside the specification's fault model, as are both SECDED copies of a fill entry's slot failing at once, and a quad that ends in DATA_ERROR while another of its passes would have faulted.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
