@@ -5,7 +5,7 @@ const
   NB: 2;          -- beats per warp
   NA: 2;          -- line addresses, both in one set
   NWAY: 2;
-  NFILL: 2;       -- fill entries, entry NFILL is the refetch entry
+  NFILL: 2;       -- fill entries, plus the refetch entry
   NQ: 2;          -- quads between TAG and RET
   ERRS: 1;        -- injected faults and errors per run
   RETRIES: 2;     -- failed refetches before DATA_ERROR
@@ -27,9 +27,7 @@ type
     a: Addr;
   end;
   Way: scalarset(NWAY);
-  Ent: 0..NFILL;
-  FillEnt: 0..NFILL-1;
-  Id: 0..NFILL+1;         -- ARID, NFILL+1 is the descriptor fetch
+  Ent: scalarset(NFILL+1);  -- miss entry, also its ARID
   Half: 0..1;
   Count: 0..NQ+1;
 
@@ -64,7 +62,6 @@ type
     slot: Way;
     addr: Addr;
     fa: Data;             -- address on AR
-    nb: Half;
     err: boolean;
     drop: boolean;        -- entry lost to an uncorrectable error, drains its beats
   end;
@@ -109,7 +106,6 @@ type
   end;
 
 var
-  rstleft: boolean;     -- reset not yet used in this run
   invleft: boolean;     -- invalidate not yet used in this run
   once: array [Warp] of boolean;
   errs: 0..ERRS;
@@ -122,8 +118,10 @@ var
   dst: DState;
   line: array [Way] of Line;
   slot: array [Way] of Slot;
+  refetch: Ent;         -- miss entry kept for refetches
   miss: array [Ent] of Miss;
-  mem: array [Id] of Mem;
+  mem: array [Ent] of Mem;
+  dmem: Mem;            -- descriptor fetch
   tlb: boolean;
   wkb: boolean;
   fifo: array [0..NQ-1] of Quad;
@@ -132,11 +130,6 @@ var
   hretry: 0..RETRIES;
   inv: Inv;
   selfclr: boolean;     -- TAG wants a clear point for a set locked by a lost count
-
-function DID(): Id;
-begin
-  return NFILL+1;
-end;
 
 procedure Garbage(var x: Data);
 begin
@@ -155,6 +148,13 @@ begin
   line[l].pin := false;
   line[l].ref := 0;
   undefine line[l].own;
+  -- We drop the bytes and address of a free slot because nothing reads them.
+  -- Without FIX_SLOT_PA the refetch reads the stale address, so it stays.
+  Garbage(slot[l].d);
+  if FIX_SLOT_PA then
+    slot[l].pav := false;
+    Garbage(slot[l].pa);
+  endif;
 end;
 
 procedure ClearMiss(e: Ent);
@@ -163,16 +163,15 @@ begin
   undefine miss[e].slot;
   undefine miss[e].addr;
   undefine miss[e].fa;
-  undefine miss[e].nb;
   miss[e].err := false;
   miss[e].drop := false;
 end;
 
-procedure ClearMem(i: Id);
+procedure ClearMem(var m: Mem);
 begin
-  mem[i].busy := false;
-  undefine mem[i].fa;
-  undefine mem[i].nb;
+  m.busy := false;
+  undefine m.fa;
+  undefine m.nb;
 end;
 
 procedure ClearWarp(w: Warp);
@@ -198,6 +197,7 @@ begin
   pk.cmd := C_NONE;
 end;
 
+-- also the start state, which is why there is no reset rule
 procedure Reset();
 begin
   errs := ERRS;
@@ -213,10 +213,10 @@ begin
     undefine line[l].own;
     ClearLine(l);
     slot[l].pav := false;
-    Garbage(slot[l].d);
   endfor;
   for e: Ent do ClearMiss(e); endfor;
-  for i: Id do ClearMem(i); endfor;
+  for e: Ent do ClearMem(mem[e]); endfor;
+  ClearMem(dmem);
   tlb := false;
   wkb := false;
   undefine fifo;
@@ -312,6 +312,7 @@ begin
     wp[w].pkb := b;
   else
     assert b = wp[w].nret "result out of order or repeated";
+    undefine wp[w].addr[b];
     wp[w].nret := wp[w].nret + 1;
     if wp[w].nret = NB then
       assert wp[w].infl = 0 & !wp[w].hold "warp retired with work left";
@@ -327,7 +328,12 @@ begin
   l := miss[e].slot;
   assert line[l].own = e "fill ends on a slot it does not own";
   line[l].st := st;
-  if st = L_ERR then line[l].ek := ek; else undefine line[l].ek; endif;
+  if st = L_ERR then
+    line[l].ek := ek;
+    Garbage(slot[l].d);
+  else
+    undefine line[l].ek;
+  endif;
   line[l].par := true;
   undefine line[l].own;
   ClearMiss(e);
@@ -335,30 +341,32 @@ end;
 
 procedure StartRefetch(l: Way);
 begin
-  assert miss[NFILL].st = M_FREE "refetch entry busy";
+  assert miss[refetch].st = M_FREE "refetch entry busy";
   assert isundefined(line[l].own) "refetch of a slot that a fill owns";
-  miss[NFILL].slot := l;
-  miss[NFILL].addr := line[l].tag;
-  miss[NFILL].nb := 0;
+  miss[refetch].slot := l;
+  miss[refetch].addr := line[l].tag;
   if !FIX_SLOT_PA | slot[l].pav then
-    miss[NFILL].st := M_AR;
-    miss[NFILL].fa := slot[l].pa;
+    miss[refetch].st := M_AR;
+    miss[refetch].fa := slot[l].pa;
   else
-    miss[NFILL].st := M_WALK;
+    miss[refetch].st := M_WALK;
   endif;
   line[l].st := L_PEND;
   undefine line[l].ek;
   line[l].par := true;
-  line[l].own := NFILL;
+  line[l].own := refetch;
+  Garbage(slot[l].d);
 end;
 
+ruleset e: Ent do
 startstate "reset"
 begin
+  refetch := e;
   for l: Way do Garbage(slot[l].pa); endfor;
   Reset();
-  rstleft := true;
   invleft := true;
 end;
+endruleset;
 
 -- shader
 
@@ -456,19 +464,19 @@ endrule;
 rule "DSC miss, fetch"
   tiv & !tin.nul & !tin.dsc & dst = D_INV
 ==>
-  assert !mem[DID()].busy "descriptor fetch ID in use";
+  assert !dmem.busy "descriptor fetch ID in use";
   dst := D_FETCH;
-  mem[DID()].busy := true;
-  mem[DID()].nb := 0;
+  dmem.busy := true;
+  dmem.nb := 0;
 endrule;
 
 ruleset r: Resp do
   rule "descriptor beat"
-    mem[DID()].busy & (r = R_OKAY | errs > 0)
+    dmem.busy & (r = R_OKAY | errs > 0)
   ==>
     assert dst = D_FETCH "descriptor beat not expected";
     assert tiv & !tin.nul & !tin.dsc "descriptor beat with no quad waiting";
-    ClearMem(DID());
+    ClearMem(dmem);
     if r = R_OKAY then
       dst := D_VALID;
     else
@@ -519,9 +527,9 @@ ruleset l: Way; st: boolean do
   endrule;
 endruleset;
 
-ruleset v: Way; e: FillEnt do
+ruleset v: Way; e: Ent do
   rule "TAG allocates"
-    tiv & !tin.nul & tin.dsc & !tin.held & !Drain()
+    tiv & !tin.nul & tin.dsc & !tin.held & !Drain() & e != refetch
     & forall x: Way do !NeedsKill(x, tin.a) & !Hits(x, tin.a) endforall
     & line[v].ref = 0 & !line[v].pin & miss[e].st = M_FREE
   ==>
@@ -534,10 +542,11 @@ ruleset v: Way; e: FillEnt do
     line[v].ref := 1;
     line[v].own := e;
     slot[v].pav := false;
+    if FIX_SLOT_PA then Garbage(slot[v].pa); endif;
+    Garbage(slot[v].d);
     miss[e].st := M_WALK;
     miss[e].slot := v;
     miss[e].addr := tin.a;
-    miss[e].nb := 0;
     tin.slot := v;
     Looked(false);
   endrule;
@@ -617,13 +626,13 @@ endrule;
 
 ruleset e: Ent do
   rule "AR issues"
-    miss[e].st = M_AR & (e = NFILL | miss[NFILL].st != M_AR)
+    miss[e].st = M_AR & (e = refetch | miss[refetch].st != M_AR)
   ==>
     assert !mem[e].busy "ARID reused while outstanding";
     mem[e].busy := true;
     mem[e].fa := miss[e].fa;
     mem[e].nb := 0;
-    if e < NFILL then
+    if e != refetch then
       slot[miss[e].slot].pa := miss[e].fa;
       slot[miss[e].slot].pav := true;
     endif;
@@ -642,7 +651,7 @@ ruleset i: Ent; r: Resp do
     endif;
     if !miss[i].drop then
       assert line[miss[i].slot].own = i "slot written by a fill that does not own it";
-      assert i = NFILL | line[miss[i].slot].tag = miss[i].addr "fill into another line's slot";
+      assert i = refetch | line[miss[i].slot].tag = miss[i].addr "fill into another line's slot";
       if mem[i].nb = 0 then
         Garbage(slot[miss[i].slot].d);
       elsif r = R_OKAY & !miss[i].err then
@@ -650,7 +659,7 @@ ruleset i: Ent; r: Resp do
       endif;
     endif;
     if mem[i].nb = 1 then
-      ClearMem(i);
+      ClearMem(mem[i]);
       if miss[i].drop then
         ClearMiss(i);
       elsif miss[i].err then
@@ -660,7 +669,6 @@ ruleset i: Ent; r: Resp do
       endif;
     else
       mem[i].nb := 1;
-      miss[i].nb := 1;
     endif;
   endrule;
 endruleset;
@@ -691,7 +699,7 @@ rule "DAT head: refetch"
     StartRefetch(fifo[0].slot);
   else
     undefine line[fifo[0].slot].own;
-    ClearMiss(NFILL);
+    ClearMiss(refetch);
     StartRefetch(fifo[0].slot);
   endif;
   hbad := false;
@@ -799,19 +807,10 @@ rule "TLB invalidate completes"
   inv := I_NONE;
 endrule;
 
-rule "reset"
-  rstleft
-==>
-  Reset();
-  rstleft := false;
-  invleft := true;
-endrule;
-
 rule "run complete, start again"
   forall w: Warp do once[w] & !wp[w].act endforall & inv = I_NONE & !selfclr
 ==>
   Reset();
-  rstleft := true;
   invleft := true;
 endrule;
 

@@ -235,6 +235,8 @@ begin
     nfill[NFILL].way := rfw;
     nline[rfw].st := L_PEND;
     nline[rfw].par := true;
+    Garbage(nline[rfw].data);
+    nline[rfw].dbe := false;
     nline[rfw].own := NFILL;
     rfq := false;
     undefine rfw;
@@ -265,6 +267,8 @@ begin
           nfill[NFILL].way := l;
           nline[l].st := L_PEND;
           nline[l].par := true;
+          Garbage(nline[l].data);
+          nline[l].dbe := false;
           nline[l].own := NFILL;
         else
           rfq := true;
@@ -292,6 +296,8 @@ begin
         undefine nline[l].tag;
         nline[l].par := true;
         nline[l].kill := false;
+        Garbage(nline[l].data);
+        nline[l].dbe := false;
       endif;
       if e.eoq & (FIX_EOQ_SIDE | !e.pbad) then
         assert e.q = qout "result out of order or repeated";
@@ -316,6 +322,8 @@ begin
           nfill[NFILL].way := l;
           nline[l].st := L_PEND;
           nline[l].par := true;
+          Garbage(nline[l].data);
+          nline[l].dbe := false;
           nline[l].own := NFILL;
           hbad := false;
         endif;
@@ -359,6 +367,8 @@ begin
             undefine nline[w].tag;
             nline[w].par := true;
             nline[w].kill := false;
+            Garbage(nline[w].data);
+            nline[w].dbe := false;
           endif;
         elsif view[w].tag = t2a & (view[w].st = L_PEND | view[w].st = L_READY) then
           assert !hit "two ways hit";
