@@ -117,6 +117,16 @@ the suite.
 A point that no port can show is never counted from inside the design by the
 collector. A missed point is listed in the report as missed.
 
+For the full footprint FIFO, ``test_cover`` holds a quad at the FIFO head
+behind a slow walk and sends anisotropic quads whose passes each hit one
+resident line, so PERF_HITS counts the entries written behind the head. The
+point is reported when PERF_HITS stops between 511 and 513 while more passes
+wait.
+
+The APB monitor publishes an access on the clock edge after the master has
+returned its data. A test that ends with a register read must therefore let
+the clock run for a cycle or two before it ends, or the read is not counted.
+
 .. list-table:: Top-level test modules and the points they aim at
    :header-rows: 1
    :widths: 24 76
@@ -138,6 +148,10 @@ collector. A missed point is listed in the report as missed.
      - ``invalidate``, ``resource/fills_128``, ``credits``
    * - ``test_reset``
      - ``reset``, ``credits``
+   * - ``test_cover``
+     - every ``sample`` bin in one sweep, ``inject/xlate_permission``,
+       ``inject/tlb_parity``, ``counter/tlb_parity``, ``counter/req_dbe``,
+       ``resource/footprint_fifo_full``
 
 Line and branch coverage
 ========================

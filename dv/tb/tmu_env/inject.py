@@ -13,12 +13,14 @@ SLOTS = 256
 WORD_BITS = 72
 DATA_BITS = 64
 LINES_PER_TAG_BANK = 64
+PPN_BITS = 28
 
 # Error counters
 CNT_DATA_SBE = 0
 CNT_DATA_DBE = 1
 CNT_TAG_PARITY = 2
 CNT_STATE_PARITY = 3
+CNT_TLB_PARITY = 4
 CNT_DESC_PARITY = 5
 CNT_FIFO_DBE = 6
 CNT_REQ_DBE = 7
@@ -117,6 +119,20 @@ def tag_banks(dut):
         except (AttributeError, IndexError, KeyError):
             break
     return banks
+
+
+def flip_tlb_ppn(dut, ppn, bit=0):
+    """Flips one bit of the PPN stored in the micro-TLB entry that holds ppn.
+
+    The entries are searched for the PPN's bit pattern rather than decoded, so the
+    test must map the page to a frame whose number no other stored field can hold.
+    """
+    handle = dut.u_utlb.entry_q
+    value = handle_int(handle)
+    mask = (1 << PPN_BITS) - 1
+    places = [low for low in range(len(handle.value) - PPN_BITS + 1) if (value >> low) & mask == ppn]
+    assert len(places) == 1, f"PPN {ppn:#x} found at bits {places} of the micro-TLB entries"
+    flip(handle, [places[0] + bit], "tlb_parity")
 
 
 class DataStore:
