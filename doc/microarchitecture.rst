@@ -110,6 +110,15 @@ beats under result credits, retires warps, and hands faults to the fault
 manager (``abt_fault``), which owns the 64-entry fault queue and the 16 park
 slots. The registers (``abt_regs``) hold configuration, counters and ``irq``.
 
+The registers also run the three invalidates. Each INVALIDATE bit drives a
+pending signal to its unit and stays set until the unit answers with a one-cycle
+done. The descriptor cache starts its clear only on a go pulse, which the
+registers send once the block is quiet. The texel cache invalidate has no such
+pulse, because the tag stage finds its own clear point. The tag stage answers
+two cycles after a clear made while the request is pending, whether the clear
+point was made for the request or on its own. The TLB gets a single request
+pulse and answers once its walks have drained.
+
 Life of a quad
 ==============
 

@@ -63,7 +63,6 @@ module abt_fv_fe_ret
     ctrl.cfg.enable = 1'b1;
     ctrl.texel_inval_pending = issue_stall;
     ctrl.desc_inval_pending = 1'b0;
-    ctrl.texel_inval_go = 1'b0;
     ctrl.desc_inval_go = 1'b0;
     ctrl.tlb_inval_req = 1'b0;
     fault_out.ready = 1'b1;

@@ -17,7 +17,6 @@ module abt_regs_chk
     input logic                                     texel_pending,
     input logic                                     desc_pending,
     input logic                                     tlb_pending,
-    input logic                                     texel_go,
     input logic                                     desc_go,
     input logic                                     tlb_request,
     input logic [ERR_COUNTERS-1:0][EVENT_SUM_W-1:0] err_sum,
@@ -40,10 +39,9 @@ module abt_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(psel && !pwrite) |-> (prdata == '0));
 
   // Invalidates
-  a_texel_go :
-  assert property (@(posedge clk) disable iff (!rst_n) texel_go |-> ($past(
-      texel_pending
-  ) && texel_pending));
+  a_texel_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (texel_pending && texel_inval_done) |=> !texel_pending);
   a_desc_go :
   assert property (@(posedge clk) disable iff (!rst_n) desc_go |-> ($past(
       desc_pending && quiet
@@ -95,7 +93,6 @@ bind abt_regs abt_regs_chk u_chk (
     .texel_pending(texel_pending),
     .desc_pending(desc_pending),
     .tlb_pending(tlb_pending),
-    .texel_go(texel_go),
     .desc_go(desc_go),
     .tlb_request(tlb_request),
     .err_sum(err_sum),

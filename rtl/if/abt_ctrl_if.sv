@@ -10,10 +10,10 @@ interface abt_ctrl_if
 );
   cfg_t cfg;
 
-  // Texel and descriptor invalidates: FE stops issue, REG clears once the block is quiet
+  // Texel and descriptor invalidates. Only the descriptor clear waits for REG's go,
+  // which comes once the block is quiet.
   logic texel_inval_pending;
   logic desc_inval_pending;
-  logic texel_inval_go;
   logic desc_inval_go;
 
   // Units to REG: the invalidate has cleared its cache
@@ -33,7 +33,6 @@ interface abt_ctrl_if
       output cfg,
       output texel_inval_pending,
       output desc_inval_pending,
-      output texel_inval_go,
       output desc_inval_go,
       output tlb_inval_req,
       input texel_inval_done,
@@ -45,7 +44,6 @@ interface abt_ctrl_if
       input cfg,
       input texel_inval_pending,
       input desc_inval_pending,
-      input texel_inval_go,
       input desc_inval_go,
       input tlb_inval_req,
       output texel_inval_done,

@@ -160,14 +160,13 @@ module abt_regs
   // Invalidates
   // A descriptor invalidate waits for quiet one cycle after its pending bit is
   // set, so the FE has stopped issue by the time quiet is seen. The texel
-  // invalidate does not wait, because the tag stage finds its own clear point.
+  // invalidate neither waits nor gets a go, because the tag stage finds its own
+  // clear point.
   // Each bit stays set until the unit answers that its cache is clear.
   logic texel_pending;
   logic desc_pending;
   logic tlb_pending;
-  logic texel_go;
   logic desc_go;
-  logic texel_started;
   logic desc_started;
   logic tlb_request;
 
@@ -176,21 +175,15 @@ module abt_regs
       texel_pending <= 1'b0;
       desc_pending <= 1'b0;
       tlb_pending <= 1'b0;
-      texel_go <= 1'b0;
       desc_go <= 1'b0;
-      texel_started <= 1'b0;
       desc_started <= 1'b0;
       tlb_request <= 1'b0;
     end else begin
-      texel_go <= texel_pending && !texel_started;
       desc_go <= desc_pending && !desc_started && quiet;
       tlb_request <= write_invalidate && pwdata[INVAL_TLB] && !tlb_pending;
 
       if (ctrl.texel_inval_done) begin
         texel_pending <= 1'b0;
-        texel_started <= 1'b0;
-      end else if (texel_pending) begin
-        texel_started <= 1'b1;
       end else if (write_invalidate && pwdata[INVAL_TEXEL]) begin
         texel_pending <= 1'b1;
       end
@@ -214,7 +207,6 @@ module abt_regs
 
   assign ctrl.texel_inval_pending = texel_pending;
   assign ctrl.desc_inval_pending = desc_pending;
-  assign ctrl.texel_inval_go = texel_go;
   assign ctrl.desc_inval_go = desc_go;
   assign ctrl.tlb_inval_req = tlb_request;
 

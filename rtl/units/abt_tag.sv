@@ -89,7 +89,6 @@ module abt_tag
 
   // Clear point
   logic                                         served_q;
-  logic                                         go_seen_q;
   logic                                         answered_q;
   logic                                         self_q;
   logic                                         drain_q;
@@ -341,7 +340,6 @@ module abt_tag
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       served_q <= 1'b0;
-      go_seen_q <= 1'b0;
       answered_q <= 1'b0;
       self_q <= 1'b0;
       drain_q <= 1'b0;
@@ -353,20 +351,17 @@ module abt_tag
     end else begin
       drain_q <= ((ctrl.texel_inval_pending && !served_q) || self_q) && !clear_q;
       clear_q <= clear_ok;
-      done_q <= ctrl.texel_inval_pending && served_q && (go_seen_q || ctrl.texel_inval_go)
-                && !done_q && !answered_q;
+      done_q <= ctrl.texel_inval_pending && served_q && !done_q && !answered_q;
       pending_q <= |bank_pending;
       locked_q <= locked;
 
-      // The request stays pending for a few cycles after our answer. REG's go may come
-      // before or after our clear, and we answer once both have happened.
+      // The request stays pending for at least a cycle after our answer, so we
+      // answer once and wait for REG to drop it.
       if (!ctrl.texel_inval_pending) begin
         served_q   <= 1'b0;
-        go_seen_q  <= 1'b0;
         answered_q <= 1'b0;
       end else begin
         served_q   <= served_q || clear_q;
-        go_seen_q  <= go_seen_q || ctrl.texel_inval_go;
         answered_q <= answered_q || done_q;
       end
 

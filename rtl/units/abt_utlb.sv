@@ -453,6 +453,6 @@ module abt_utlb
   // The unit uses only the TLB invalidate of the control interface
   logic unused_ctrl;
   assign unused_ctrl = ^{ctrl.cfg, ctrl.texel_inval_pending, ctrl.desc_inval_pending,
-                         ctrl.texel_inval_go, ctrl.desc_inval_go, l2_entry.vpn};
+                         ctrl.desc_inval_go, l2_entry.vpn};
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule

@@ -37,7 +37,6 @@ module abt_dsc_flat
     input  cfg_t                          cfg,
     input  logic                          texel_inval_pending,
     input  logic                          desc_inval_pending,
-    input  logic                          texel_inval_go,
     input  logic                          desc_inval_go,
     input  logic                          tlb_inval_req,
     output logic                          texel_inval_done,
@@ -120,7 +119,6 @@ module abt_dsc_flat
   assign ctrl.cfg = cfg;
   assign ctrl.texel_inval_pending = texel_inval_pending;
   assign ctrl.desc_inval_pending = desc_inval_pending;
-  assign ctrl.texel_inval_go = texel_inval_go;
   assign ctrl.desc_inval_go = desc_inval_go;
   assign ctrl.tlb_inval_req = tlb_inval_req;
   assign texel_inval_done = ctrl.texel_inval_done;

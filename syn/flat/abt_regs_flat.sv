@@ -16,7 +16,6 @@ module abt_regs_flat
     output cfg_t                                           cfg,
     output logic                                           texel_inval_pending,
     output logic                                           desc_inval_pending,
-    output logic                                           texel_inval_go,
     output logic                                           desc_inval_go,
     output logic                                           tlb_inval_req,
     input  logic                                           texel_inval_done,
@@ -53,7 +52,6 @@ module abt_regs_flat
   assign cfg = ctrl.cfg;
   assign texel_inval_pending = ctrl.texel_inval_pending;
   assign desc_inval_pending = ctrl.desc_inval_pending;
-  assign texel_inval_go = ctrl.texel_inval_go;
   assign desc_inval_go = ctrl.desc_inval_go;
   assign tlb_inval_req = ctrl.tlb_inval_req;
   assign ctrl.texel_inval_done = texel_inval_done;

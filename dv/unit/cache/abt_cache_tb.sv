@@ -4,18 +4,18 @@
 module abt_cache_tb
   import abt_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Sub-passes in
-    input  logic                          sub_valid,
-    output logic                          sub_ready,
-    input  logic [$bits(subpass_t)-1:0]   sub_data,
+    input  logic                        sub_valid,
+    output logic                        sub_ready,
+    input  logic [$bits(subpass_t)-1:0] sub_data,
 
     // Passes out
-    output logic                          pass_valid,
-    input  logic                          pass_ready,
-    output logic [$bits(pass_raw_t)-1:0]  pass_data,
+    output logic                         pass_valid,
+    input  logic                         pass_ready,
+    output logic [$bits(pass_raw_t)-1:0] pass_data,
 
     // Fault records out
     output logic                          fault_valid,
@@ -23,70 +23,98 @@ module abt_cache_tb
     output logic [$bits(fault_rec_t)-1:0] fault_data,
 
     // Miss side
-    output logic                          alloc_valid,
-    input  logic                          alloc_ready,
-    input  logic                          alloc_spare,
-    output logic [SLOT_W-1:0]             alloc_slot,
-    output logic [LINE_VA_W-1:0]          alloc_line_va,
-    input  logic                          update_valid,
-    input  logic [SLOT_W-1:0]             update_slot,
-    input  logic [1:0]                    update_state,
-    input  logic                          update_xlate,
-    input  logic                          update_data_error,
-    output logic                          refetch_valid,
-    input  logic                          refetch_ready,
-    output logic [SLOT_W-1:0]             refetch_slot,
-    output logic [LINE_VA_W-1:0]          refetch_line_va,
-    output logic                          refetch_va_bad,
-    input  logic                          fill_valid,
-    input  logic [SLOT_W-1:0]             fill_slot,
-    input  logic                          fill_half,
-    input  logic [AXI_DATA_W-1:0]         fill_data,
+    output logic                  alloc_valid,
+    input  logic                  alloc_ready,
+    input  logic                  alloc_spare,
+    output logic [    SLOT_W-1:0] alloc_slot,
+    output logic [ LINE_VA_W-1:0] alloc_line_va,
+    input  logic                  update_valid,
+    input  logic [    SLOT_W-1:0] update_slot,
+    input  logic [           1:0] update_state,
+    input  logic                  update_xlate,
+    input  logic                  update_data_error,
+    output logic                  refetch_valid,
+    input  logic                  refetch_ready,
+    output logic [    SLOT_W-1:0] refetch_slot,
+    output logic [ LINE_VA_W-1:0] refetch_line_va,
+    output logic                  refetch_va_bad,
+    input  logic                  fill_valid,
+    input  logic [    SLOT_W-1:0] fill_slot,
+    input  logic                  fill_half,
+    input  logic [AXI_DATA_W-1:0] fill_data,
 
-    output logic                          alloc_accept,
-    output logic                          refetch_accept,
+    output logic alloc_accept,
+    output logic refetch_accept,
 
     // Miss table in place of the model
-    input  logic                          use_miss,
-    output logic                          xlate_req_valid,
-    input  logic                          xlate_req_ready,
-    output logic [7:0]                    xlate_req_id,
-    output logic [VPN_W-1:0]              xlate_req_vpn,
-    input  logic                          xlate_rsp_valid,
-    input  logic [7:0]                    xlate_rsp_id,
-    input  logic [PPN_W-1:0]              xlate_rsp_ppn,
-    input  logic                          xlate_rsp_fault,
-    output logic                          m_axi_arvalid,
-    input  logic                          m_axi_arready,
-    output logic [AXI_ID_W-1:0]           m_axi_arid,
-    output logic [AXI_ADDR_W-1:0]         m_axi_araddr,
-    output logic [7:0]                    m_axi_arlen,
-    output logic [2:0]                    m_axi_arsize,
-    output logic [1:0]                    m_axi_arburst,
-    input  logic                          m_axi_rvalid,
-    output logic                          m_axi_rready,
-    input  logic [AXI_ID_W-1:0]           m_axi_rid,
-    input  logic [AXI_DATA_W-1:0]         m_axi_rdata,
-    input  logic [1:0]                    m_axi_rresp,
-    input  logic                          m_axi_rlast,
-    output logic                          miss_fault_valid,
-    output err_count_t                    miss_err,
+    input  logic                        use_miss,
+    output logic                        xlate_req_valid,
+    input  logic                        xlate_req_ready,
+    output logic       [           7:0] xlate_req_id,
+    output logic       [     VPN_W-1:0] xlate_req_vpn,
+    input  logic                        xlate_rsp_valid,
+    input  logic       [           7:0] xlate_rsp_id,
+    input  logic       [     PPN_W-1:0] xlate_rsp_ppn,
+    input  logic                        xlate_rsp_fault,
+    output logic                        m_axi_arvalid,
+    input  logic                        m_axi_arready,
+    output logic       [  AXI_ID_W-1:0] m_axi_arid,
+    output logic       [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic       [           7:0] m_axi_arlen,
+    output logic       [           2:0] m_axi_arsize,
+    output logic       [           1:0] m_axi_arburst,
+    input  logic                        m_axi_rvalid,
+    output logic                        m_axi_rready,
+    input  logic       [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic       [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic       [           1:0] m_axi_rresp,
+    input  logic                        m_axi_rlast,
+    output logic                        miss_fault_valid,
+    output err_count_t                  miss_err,
 
     // Invalidate as REG drives it, and event counts
-    input  logic                          texel_inval_pending,
-    input  logic                          texel_inval_go,
-    output logic                          texel_inval_done,
-    output err_count_t                    tag_err,
-    output err_count_t                    data_err,
-    output perf_count_t                   tag_perf
+    input  logic        texel_inval_pending,
+    output logic        texel_inval_done,
+    output err_count_t  tag_err,
+    output err_count_t  data_err,
+    output perf_count_t tag_perf
 );
-  abt_stream_if #(.payload_t(subpass_t)) sub_in (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fp_entry_t)) tag_to_fifo (.clk(clk), .rst_n(rst_n));
-  abt_fpfifo_if fifo_to_data (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(pass_raw_t)) pass_out (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) fault_out (.clk(clk), .rst_n(rst_n));
-  abt_line_if line (.clk(clk), .rst_n(rst_n));
-  abt_ctrl_if ctrl (.clk(clk), .rst_n(rst_n));
+  abt_stream_if #(
+      .payload_t(subpass_t)
+  ) sub_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fp_entry_t)
+  ) tag_to_fifo (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_fpfifo_if fifo_to_data (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(pass_raw_t)
+  ) pass_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) fault_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_line_if line (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_ctrl_if ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign sub_in.valid = sub_valid;
   assign sub_in.data = sub_data;
@@ -109,10 +137,24 @@ module abt_cache_tb
   assign refetch_accept = line.refetch_valid && line.refetch_ready;
 
   // Miss side from the ports or from the miss table
-  abt_line_if miss_line (.clk(clk), .rst_n(rst_n));
-  abt_xlate_if xlate (.clk(clk), .rst_n(rst_n));
-  abt_axi_rd_if client (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) miss_fault (.clk(clk), .rst_n(rst_n));
+  abt_line_if miss_line (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_xlate_if xlate (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_axi_rd_if client (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) miss_fault (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   perf_count_t miss_perf;
 
   assign miss_line.alloc_valid = use_miss && line.alloc_valid;
@@ -191,7 +233,6 @@ module abt_cache_tb
   assign ctrl.texel_inval_pending = texel_inval_pending;
   assign texel_inval_done = ctrl.texel_inval_done;
   assign ctrl.desc_inval_pending = 1'b0;
-  assign ctrl.texel_inval_go = texel_inval_go;
   assign ctrl.desc_inval_go = 1'b0;
   assign ctrl.tlb_inval_req = 1'b0;
 

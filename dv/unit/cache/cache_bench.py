@@ -209,7 +209,6 @@ class CacheBench:
         self.sent = 0
         self.progress = 0
         self.inval_pending = False
-        self.inval_go = None
         self.inval_done = 0
         self.issues = []
 
@@ -465,7 +464,6 @@ class CacheBench:
         dut.fill_slot.value = 0
         dut.fill_half.value = 0
         dut.fill_data.value = 0
-        dut.texel_inval_go.value = 0
         dut.texel_inval_pending.value = 0
         dut.use_miss.value = int(self.real_miss)
         dut.xlate_req_ready.value = 0
@@ -531,7 +529,6 @@ class CacheBench:
         self.refetch_ready = not self.miss.refetch_busy
         dut.refetch_ready.value = int(self.refetch_ready)
         dut.texel_inval_pending.value = int(self.inval_pending)
-        dut.texel_inval_go.value = int(self.inval_pending and self.inval_go == cycle)
 
         for flip in [item for item in self.pending_flips if item[0] <= cycle]:
             self.pending_flips.remove(flip)
@@ -685,12 +682,11 @@ class CacheBench:
         if self.real_miss:
             self.sample_memory()
 
-    async def invalidate(self, go_delay=1, limit=20000):
-        """Drives the invalidate as REG does: the request is held until the tag stage answers,
-        and go pulses once go_delay cycles after the request rises. Returns the cycles taken."""
+    async def invalidate(self, limit=20000):
+        """Drives the invalidate as REG does: the request is held until the tag stage answers.
+        Returns the cycles taken."""
         start, done = self.cycle, self.inval_done
         self.inval_pending = True
-        self.inval_go = self.cycle + 1 + go_delay
         while self.inval_done == done:
             await self.run(cycles=1)
             assert self.cycle - start < limit, "the invalidate was never answered"

@@ -821,8 +821,7 @@ async def invalidates_under_traffic(dut):
     while not bench.done():
         await bench.run(cycles=rng.randint(5, 120))
         if not bench.done():
-            # go early, as REG does without waiting for quiet, or late, as when it waits
-            answered.append(await bench.invalidate(go_delay=rng.choice([0, 1, rng.randint(2, 80)])))
+            answered.append(await bench.invalidate())
     finish(bench)
     dut._log.info("%d invalidates, answered within %d cycles", len(answered), max(answered))
     assert len(answered) > 5 and bench.inval_done == len(answered)
@@ -855,7 +854,7 @@ async def invalidate_with_full_fifo(dut):
         bench.add_quad([[lines]])
     await bench.run(cycles=800)
     assert int(dut.u_fpfifo.full.value) == 1 and int(dut.u_tag.out_valid_q.value) == 1
-    task = cocotb.start_soon(bench.invalidate(go_delay=0))
+    task = cocotb.start_soon(bench.invalidate())
     for _ in range(100):
         await RisingEdge(dut.clk)
     assert bench.inval_done == 0, "the invalidate was answered with entries in the FIFO"

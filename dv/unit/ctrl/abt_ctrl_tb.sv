@@ -2,153 +2,152 @@
 module abt_ctrl_tb
   import abt_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              assert_off,
+    input logic clk,
+    input logic rst_n,
+    input logic assert_off,
 
     // Front end
-    input  logic                              req_valid,
-    input  logic [WARP_ID_W-1:0]              req_warp_id,
-    input  logic [BEAT_W-1:0]                 req_beat,
-    input  logic [3:0]                        req_op,
-    input  logic [DESC_INDEX_W-1:0]           req_desc_index,
-    input  logic [SAMP_INDEX_W-1:0]           req_samp_index,
-    input  logic [LANES-1:0]                  req_lane_mask,
-    input  logic [LANES*FP32_W-1:0]           req_coord_s,
-    input  logic [LANES*FP32_W-1:0]           req_coord_t,
-    input  logic [LANES*FP32_W-1:0]           req_coord_r,
-    input  logic [LANES*FP32_W-1:0]           req_lod,
-    input  logic [LANES*6*FP32_W-1:0]         req_grad,
-    output logic                              req_credit,
-    output logic                              quad_valid,
-    input  logic                              quad_ready,
-    output logic [WARP_SLOT_W-1:0]            quad_slot,
-    output logic [BEAT_W-1:0]                 quad_beat,
-    output logic [WARP_ID_W-1:0]              quad_warp_id,
-    output logic [LANES-1:0]                  quad_lane_mask,
-    output logic [3:0]                        quad_op,
-    output logic [DESC_INDEX_W-1:0]           quad_desc_index,
-    output logic [SAMP_INDEX_W-1:0]           quad_samp_index,
-    output logic                              quad_null,
-    output logic [2:0]                        quad_status,
+    input  logic                               req_valid,
+    input  logic [              WARP_ID_W-1:0] req_warp_id,
+    input  logic [                 BEAT_W-1:0] req_beat,
+    input  logic [                        3:0] req_op,
+    input  logic [           DESC_INDEX_W-1:0] req_desc_index,
+    input  logic [           SAMP_INDEX_W-1:0] req_samp_index,
+    input  logic [                  LANES-1:0] req_lane_mask,
+    input  logic [           LANES*FP32_W-1:0] req_coord_s,
+    input  logic [           LANES*FP32_W-1:0] req_coord_t,
+    input  logic [           LANES*FP32_W-1:0] req_coord_r,
+    input  logic [           LANES*FP32_W-1:0] req_lod,
+    input  logic [         LANES*6*FP32_W-1:0] req_grad,
+    output logic                               req_credit,
+    output logic                               quad_valid,
+    input  logic                               quad_ready,
+    output logic [            WARP_SLOT_W-1:0] quad_slot,
+    output logic [                 BEAT_W-1:0] quad_beat,
+    output logic [              WARP_ID_W-1:0] quad_warp_id,
+    output logic [                  LANES-1:0] quad_lane_mask,
+    output logic [                        3:0] quad_op,
+    output logic [           DESC_INDEX_W-1:0] quad_desc_index,
+    output logic [           SAMP_INDEX_W-1:0] quad_samp_index,
+    output logic                               quad_null,
+    output logic [                        2:0] quad_status,
     output logic [LANES*$bits(lane_req_t)-1:0] quad_lanes,
-    output logic                              fe_fault_valid,
-    input  logic                              fe_fault_ready,
-    output logic [2:0]                        fe_fault_kind,
-    input  logic                              done_valid,
-    input  logic [WARP_SLOT_W-1:0]            done_slot,
-    input  logic [BEAT_W-1:0]                 done_beat,
-    input  logic                              done_dropped,
-    input  logic                              hold_valid,
-    input  logic [WARP_SLOT_W-1:0]            hold_slot,
-    input  logic [BEAT_W-1:0]                 hold_beat,
-    input  logic                              cmd_valid,
-    input  logic [1:0]                        cmd,
-    input  logic [WARP_SLOT_W-1:0]            cmd_slot,
-    output logic [WARP_SLOTS-1:0]             idle,
-    input  logic                              fe_enable,
-    input  logic                              fe_texel_pending,
-    input  logic                              fe_desc_pending,
-    output logic                              quiet,
-    output logic [ERR_COUNTERS*EVENT_W-1:0]   fe_err,
-    output logic [PERF_COUNTERS*EVENT_W-1:0]  fe_perf,
-    output logic                              prefetch_valid,
-    output logic [DESC_INDEX_W-1:0]           prefetch_desc_index,
-    output logic [SAMP_INDEX_W-1:0]           prefetch_samp_index,
+    output logic                               fe_fault_valid,
+    input  logic                               fe_fault_ready,
+    output logic [                        2:0] fe_fault_kind,
+    input  logic                               done_valid,
+    input  logic [            WARP_SLOT_W-1:0] done_slot,
+    input  logic [                 BEAT_W-1:0] done_beat,
+    input  logic                               done_dropped,
+    input  logic                               hold_valid,
+    input  logic [            WARP_SLOT_W-1:0] hold_slot,
+    input  logic [                 BEAT_W-1:0] hold_beat,
+    input  logic                               cmd_valid,
+    input  logic [                        1:0] cmd,
+    input  logic [            WARP_SLOT_W-1:0] cmd_slot,
+    output logic [             WARP_SLOTS-1:0] idle,
+    input  logic                               fe_enable,
+    input  logic                               fe_texel_pending,
+    input  logic                               fe_desc_pending,
+    output logic                               quiet,
+    output logic [   ERR_COUNTERS*EVENT_W-1:0] fe_err,
+    output logic [  PERF_COUNTERS*EVENT_W-1:0] fe_perf,
+    output logic                               prefetch_valid,
+    output logic [           DESC_INDEX_W-1:0] prefetch_desc_index,
+    output logic [           SAMP_INDEX_W-1:0] prefetch_samp_index,
 
     // Register block
-    input  logic                              psel,
-    input  logic                              penable,
-    input  logic                              pwrite,
-    input  logic [11:0]                       paddr,
-    input  logic [31:0]                       pwdata,
-    output logic [31:0]                       prdata,
-    output logic                              pready,
-    output logic                              pslverr,
-    output logic                              irq,
-    output logic                              cfg_enable,
-    output logic [PA_W-1:0]                   cfg_desc_base,
-    output logic [DESC_INDEX_W:0]             cfg_desc_count,
-    output logic [PA_W-1:0]                   cfg_samp_base,
-    output logic [SAMP_INDEX_W:0]             cfg_samp_count,
-    output logic                              texel_inval_pending,
-    output logic                              desc_inval_pending,
-    output logic                              texel_inval_go,
-    output logic                              desc_inval_go,
-    output logic                              tlb_inval_req,
-    input  logic                              fq_head_valid,
-    input  logic [$bits(fault_rec_t)-1:0]     fq_head,
-    input  logic [6:0]                        fq_count,
-    input  logic                              fq_overflow,
-    output logic                              fq_pop,
-    output logic                              fq_clear_overflow,
-    input  logic [PARK_SLOTS-1:0]             fq_park_valid,
-    input  logic [PARK_SLOTS*WARP_SLOT_W-1:0] fq_park_warp_slot,
-    input  logic [PARK_SLOTS*WARP_ID_W-1:0]   fq_park_warp_id,
-    input  logic [PARK_SLOTS*BEAT_W-1:0]      fq_park_beat,
-    input  logic [PARK_SLOTS*VA_W-1:0]        fq_park_va,
-    output logic                              fq_cmd_valid,
-    output logic [1:0]                        fq_cmd,
-    output logic [PARK_SLOT_W-1:0]            fq_cmd_park_slot,
-    input  logic                              regs_quiet,
-    input  logic                              regs_warps_idle,
-    input  logic                              regs_desc_busy,
-    output logic                              fe_warps_idle,
-    input  logic                              tlb_inval_done,
-    input  logic                              texel_inval_done,
-    input  logic                              desc_inval_done,
+    input  logic                                        psel,
+    input  logic                                        penable,
+    input  logic                                        pwrite,
+    input  logic [                                11:0] paddr,
+    input  logic [                                31:0] pwdata,
+    output logic [                                31:0] prdata,
+    output logic                                        pready,
+    output logic                                        pslverr,
+    output logic                                        irq,
+    output logic                                        cfg_enable,
+    output logic [                            PA_W-1:0] cfg_desc_base,
+    output logic [                      DESC_INDEX_W:0] cfg_desc_count,
+    output logic [                            PA_W-1:0] cfg_samp_base,
+    output logic [                      SAMP_INDEX_W:0] cfg_samp_count,
+    output logic                                        texel_inval_pending,
+    output logic                                        desc_inval_pending,
+    output logic                                        desc_inval_go,
+    output logic                                        tlb_inval_req,
+    input  logic                                        fq_head_valid,
+    input  logic [              $bits(fault_rec_t)-1:0] fq_head,
+    input  logic [                                 6:0] fq_count,
+    input  logic                                        fq_overflow,
+    output logic                                        fq_pop,
+    output logic                                        fq_clear_overflow,
+    input  logic [                      PARK_SLOTS-1:0] fq_park_valid,
+    input  logic [          PARK_SLOTS*WARP_SLOT_W-1:0] fq_park_warp_slot,
+    input  logic [            PARK_SLOTS*WARP_ID_W-1:0] fq_park_warp_id,
+    input  logic [               PARK_SLOTS*BEAT_W-1:0] fq_park_beat,
+    input  logic [                 PARK_SLOTS*VA_W-1:0] fq_park_va,
+    output logic                                        fq_cmd_valid,
+    output logic [                                 1:0] fq_cmd,
+    output logic [                     PARK_SLOT_W-1:0] fq_cmd_park_slot,
+    input  logic                                        regs_quiet,
+    input  logic                                        regs_warps_idle,
+    input  logic                                        regs_desc_busy,
+    output logic                                        fe_warps_idle,
+    input  logic                                        tlb_inval_done,
+    input  logic                                        texel_inval_done,
+    input  logic                                        desc_inval_done,
     input  logic [EVENT_UNITS*ERR_COUNTERS*EVENT_W-1:0] err_event,
     input  logic [PERF_UNITS*PERF_COUNTERS*EVENT_W-1:0] perf_event,
 
     // Result return and fault manager
     input  logic                              result_valid,
     output logic                              result_ready,
-    input  logic [WARP_SLOT_W-1:0]            result_slot,
-    input  logic [BEAT_W-1:0]                 result_beat,
-    input  logic [WARP_ID_W-1:0]              result_warp_id,
-    input  logic [LANES-1:0]                  result_lane_mask,
-    input  logic [2:0]                        result_status,
+    input  logic [           WARP_SLOT_W-1:0] result_slot,
+    input  logic [                BEAT_W-1:0] result_beat,
+    input  logic [             WARP_ID_W-1:0] result_warp_id,
+    input  logic [                 LANES-1:0] result_lane_mask,
+    input  logic [                       2:0] result_status,
     input  logic                              result_xlate_fault,
-    input  logic [VA_W-1:0]                   result_fault_va,
-    input  logic [RESULT_W-1:0]               result_data,
+    input  logic [                  VA_W-1:0] result_fault_va,
+    input  logic [              RESULT_W-1:0] result_data,
     output logic                              res_valid,
-    output logic [WARP_ID_W-1:0]              res_warp_id,
-    output logic [BEAT_W-1:0]                 res_beat,
-    output logic [LANES-1:0]                  res_lane_mask,
-    output logic [2:0]                        res_status,
-    output logic [RESULT_W-1:0]               res_data,
+    output logic [             WARP_ID_W-1:0] res_warp_id,
+    output logic [                BEAT_W-1:0] res_beat,
+    output logic [                 LANES-1:0] res_lane_mask,
+    output logic [                       2:0] res_status,
+    output logic [              RESULT_W-1:0] res_data,
     input  logic                              res_credit,
     output logic                              ret_done_valid,
-    output logic [WARP_SLOT_W-1:0]            ret_done_slot,
-    output logic [BEAT_W-1:0]                 ret_done_beat,
+    output logic [           WARP_SLOT_W-1:0] ret_done_slot,
+    output logic [                BEAT_W-1:0] ret_done_beat,
     output logic                              ret_done_dropped,
     output logic                              ret_fault_valid,
     output logic                              mgr_hold_valid,
-    output logic [WARP_SLOT_W-1:0]            mgr_hold_slot,
-    output logic [BEAT_W-1:0]                 mgr_hold_beat,
+    output logic [           WARP_SLOT_W-1:0] mgr_hold_slot,
+    output logic [                BEAT_W-1:0] mgr_hold_beat,
     output logic                              mgr_cmd_valid,
-    output logic [1:0]                        mgr_cmd,
-    output logic [WARP_SLOT_W-1:0]            mgr_cmd_slot,
-    output logic [WARP_SLOTS-1:0]             mgr_parked,
-    input  logic [WARP_SLOTS-1:0]             mgr_idle,
-    input  logic [3:0]                        rec_valid,
-    output logic [3:0]                        rec_ready,
-    input  logic [4*$bits(fault_rec_t)-1:0]   rec_data,
+    output logic [                       1:0] mgr_cmd,
+    output logic [           WARP_SLOT_W-1:0] mgr_cmd_slot,
+    output logic [            WARP_SLOTS-1:0] mgr_parked,
+    input  logic [            WARP_SLOTS-1:0] mgr_idle,
+    input  logic [                       3:0] rec_valid,
+    output logic [                       3:0] rec_ready,
+    input  logic [  4*$bits(fault_rec_t)-1:0] rec_data,
     output logic                              mgr_head_valid,
-    output logic [$bits(fault_rec_t)-1:0]     mgr_head,
-    output logic [6:0]                        mgr_count,
+    output logic [    $bits(fault_rec_t)-1:0] mgr_head,
+    output logic [                       6:0] mgr_count,
     output logic                              mgr_overflow,
     input  logic                              mgr_pop,
     input  logic                              mgr_clear_overflow,
-    output logic [PARK_SLOTS-1:0]             mgr_park_valid,
+    output logic [            PARK_SLOTS-1:0] mgr_park_valid,
     output logic [PARK_SLOTS*WARP_SLOT_W-1:0] mgr_park_warp_slot,
-    output logic [PARK_SLOTS*WARP_ID_W-1:0]   mgr_park_warp_id,
-    output logic [PARK_SLOTS*BEAT_W-1:0]      mgr_park_beat,
-    output logic [PARK_SLOTS*VA_W-1:0]        mgr_park_va,
+    output logic [  PARK_SLOTS*WARP_ID_W-1:0] mgr_park_warp_id,
+    output logic [     PARK_SLOTS*BEAT_W-1:0] mgr_park_beat,
+    output logic [       PARK_SLOTS*VA_W-1:0] mgr_park_va,
     input  logic                              mgr_cmd_in_valid,
-    input  logic [1:0]                        mgr_cmd_in,
-    input  logic [PARK_SLOT_W-1:0]            mgr_cmd_in_park_slot,
-    output logic [ERR_COUNTERS*EVENT_W-1:0]   mgr_err
+    input  logic [                       1:0] mgr_cmd_in,
+    input  logic [           PARK_SLOT_W-1:0] mgr_cmd_in_park_slot,
+    output logic [  ERR_COUNTERS*EVENT_W-1:0] mgr_err
 );
 
   // Assertions are paused while a test preloads a counter through the hierarchy
@@ -161,11 +160,30 @@ module abt_ctrl_tb
   end
 
   // Front end
-  abt_stream_if #(.payload_t(quad_req_t)) quad_out (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) fault_out (.clk(clk), .rst_n(rst_n));
-  abt_warp_if warp (.clk(clk), .rst_n(rst_n));
-  abt_ctrl_if fe_ctrl (.clk(clk), .rst_n(rst_n));
-  abt_prefetch_if prefetch (.clk(clk), .rst_n(rst_n));
+  abt_stream_if #(
+      .payload_t(quad_req_t)
+  ) quad_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) fault_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_warp_if warp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_ctrl_if fe_ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_prefetch_if prefetch (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign prefetch_valid = prefetch.valid;
   assign prefetch_desc_index = prefetch.desc_index;
@@ -213,7 +231,6 @@ module abt_ctrl_tb
   end
   assign fe_ctrl.texel_inval_pending = fe_texel_pending;
   assign fe_ctrl.desc_inval_pending = fe_desc_pending;
-  assign fe_ctrl.texel_inval_go = 1'b0;
   assign fe_ctrl.desc_inval_go = 1'b0;
   assign fe_ctrl.tlb_inval_req = 1'b0;
   assign fe_warps_idle = fe_ctrl.warps_idle;
@@ -245,8 +262,14 @@ module abt_ctrl_tb
   );
 
   // Register block
-  abt_ctrl_if regs_ctrl (.clk(clk), .rst_n(rst_n));
-  abt_faultq_if faultq (.clk(clk), .rst_n(rst_n));
+  abt_ctrl_if regs_ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_faultq_if faultq (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign cfg_enable = regs_ctrl.cfg.enable;
   assign cfg_desc_base = regs_ctrl.cfg.desc_base;
@@ -255,7 +278,6 @@ module abt_ctrl_tb
   assign cfg_samp_count = regs_ctrl.cfg.samp_count;
   assign texel_inval_pending = regs_ctrl.texel_inval_pending;
   assign desc_inval_pending = regs_ctrl.desc_inval_pending;
-  assign texel_inval_go = regs_ctrl.texel_inval_go;
   assign desc_inval_go = regs_ctrl.desc_inval_go;
   assign tlb_inval_req = regs_ctrl.tlb_inval_req;
   assign regs_ctrl.warps_idle = regs_warps_idle;
@@ -299,13 +321,44 @@ module abt_ctrl_tb
   );
 
   // Result return and fault manager, joined by their own warp interface
-  abt_stream_if #(.payload_t(result_t)) result_in (.clk(clk), .rst_n(rst_n));
-  abt_warp_if mgr_warp (.clk(clk), .rst_n(rst_n));
-  abt_faultq_if mgr_faultq (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) rec_fe_if (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) rec_dsc_if (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) rec_miss_if (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) rec_data_if (.clk(clk), .rst_n(rst_n));
+  abt_stream_if #(
+      .payload_t(result_t)
+  ) result_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_warp_if mgr_warp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_faultq_if mgr_faultq (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) rec_fe_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) rec_dsc_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) rec_miss_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) rec_data_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   localparam int unsigned REC_W = $bits(fault_rec_t);
 
@@ -338,10 +391,10 @@ module abt_ctrl_tb
   assign rec_dsc_if.valid = rec_valid[1];
   assign rec_miss_if.valid = rec_valid[2];
   assign rec_data_if.valid = rec_valid[3];
-  assign rec_fe_if.data = fault_rec_t'(rec_data[0*REC_W +: REC_W]);
-  assign rec_dsc_if.data = fault_rec_t'(rec_data[1*REC_W +: REC_W]);
-  assign rec_miss_if.data = fault_rec_t'(rec_data[2*REC_W +: REC_W]);
-  assign rec_data_if.data = fault_rec_t'(rec_data[3*REC_W +: REC_W]);
+  assign rec_fe_if.data = fault_rec_t'(rec_data[0*REC_W+:REC_W]);
+  assign rec_dsc_if.data = fault_rec_t'(rec_data[1*REC_W+:REC_W]);
+  assign rec_miss_if.data = fault_rec_t'(rec_data[2*REC_W+:REC_W]);
+  assign rec_data_if.data = fault_rec_t'(rec_data[3*REC_W+:REC_W]);
   assign rec_ready = {rec_data_if.ready, rec_miss_if.ready, rec_dsc_if.ready, rec_fe_if.ready};
 
   assign mgr_head_valid = mgr_faultq.head_valid;

@@ -207,9 +207,9 @@ async def unmapped_addresses(dut):
 
 @cocotb.test()
 async def invalidates(dut):
-    """The descriptor invalidate waits for quiet, the texel one does not; each pulses go once. TLB waits for done."""
+    """The descriptor invalidate waits for quiet and pulses go once; the texel one is held until
+    the tag stage answers. TLB waits for done."""
     apb = await setup(dut)
-    texel_go = PulseCounter(dut, dut.texel_inval_go)
     desc_go = PulseCounter(dut, dut.desc_inval_go)
     tlb_req = PulseCounter(dut, dut.tlb_inval_req)
     dut.regs_quiet.value = 0
@@ -218,19 +218,21 @@ async def invalidates(dut):
     assert (await apb.read(STATUS)) & 0x8
     assert int(dut.texel_inval_pending.value) == 1 and int(dut.desc_inval_pending.value) == 1
     await ClockCycles(dut.clk, 10)
-    assert texel_go.count == 1 and desc_go.count == 0
+    assert desc_go.count == 0
     await apb.write(INVALIDATE, 0x1)
     dut.regs_quiet.value = 1
     await ClockCycles(dut.clk, 5)
-    assert texel_go.count == 1 and desc_go.count == 1
+    assert desc_go.count == 1
     assert await apb.read(INVALIDATE) == 0x3, "each bit stays set until its unit answers"
+    assert int(dut.texel_inval_pending.value) == 1
     await pulse(dut, dut.texel_inval_done)
     assert await apb.read(INVALIDATE) == 0x2
+    assert int(dut.texel_inval_pending.value) == 0
     await pulse(dut, dut.desc_inval_done)
     assert await apb.read(INVALIDATE) == 0
-    assert int(dut.texel_inval_pending.value) == 0
+    assert int(dut.desc_inval_pending.value) == 0
     await ClockCycles(dut.clk, 5)
-    assert texel_go.count == 1 and desc_go.count == 1, "go pulses once per invalidate"
+    assert desc_go.count == 1, "go pulses once per invalidate"
 
     await apb.write(INVALIDATE, 0x4)
     await ClockCycles(dut.clk, 5)

@@ -117,7 +117,6 @@ module abt_dsc_tb
   assign ctrl.cfg.samp_count = samp_count;
   assign ctrl.texel_inval_pending = 1'b0;
   assign ctrl.desc_inval_pending = 1'b0;
-  assign ctrl.texel_inval_go = 1'b0;
   assign ctrl.desc_inval_go = desc_inval_go;
   assign ctrl.tlb_inval_req = 1'b0;
   assign desc_inval_done = ctrl.desc_inval_done;

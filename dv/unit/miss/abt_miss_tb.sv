@@ -3,81 +3,95 @@
 module abt_miss_tb
   import abt_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     use_tlb,
-    output logic                     mmu_req_valid,
-    input  logic                     mmu_req_ready,
-    output logic [WALK_ID_W-1:0]     mmu_req_id,
-    output logic [VPN_W-1:0]         mmu_req_vpn,
-    input  logic                     mmu_rsp_valid,
-    output logic                     mmu_rsp_ready,
-    input  logic [WALK_ID_W-1:0]     mmu_rsp_id,
-    input  logic [PPN_W-1:0]         mmu_rsp_ppn,
-    input  logic                     mmu_rsp_page_size,
-    input  logic [1:0]               mmu_rsp_fault,
-    input  logic                     alloc_valid,
-    output logic                     alloc_ready,
-    output logic                     alloc_spare,
-    input  logic [SLOT_W-1:0]        alloc_slot,
-    input  logic [LINE_VA_W-1:0]     alloc_line_va,
-    output logic                     update_valid,
-    output logic [SLOT_W-1:0]        update_slot,
-    output logic [1:0]               update_state,
-    output logic                     update_xlate,
-    output logic                     update_data_error,
-    input  logic                     refetch_valid,
-    output logic                     refetch_ready,
-    input  logic [SLOT_W-1:0]        refetch_slot,
-    input  logic [LINE_VA_W-1:0]     refetch_line_va,
-    input  logic                     refetch_va_bad,
-    output logic                     fill_valid,
-    output logic [SLOT_W-1:0]        fill_slot,
-    output logic                     fill_half,
-    output logic [AXI_DATA_W-1:0]    fill_data,
-    output logic                     xlate_req_valid,
-    input  logic                     xlate_req_ready,
-    output logic [7:0]               xlate_req_id,
-    output logic [VPN_W-1:0]         xlate_req_vpn,
-    input  logic                     xlate_rsp_valid,
-    input  logic [7:0]               xlate_rsp_id,
-    input  logic [PPN_W-1:0]         xlate_rsp_ppn,
-    input  logic                     xlate_rsp_fault,
-    input  logic                     client_ar_valid,
-    output logic                     client_ar_ready,
-    input  logic [AXI_ID_W-1:0]      client_ar_id,
-    input  logic [AXI_ADDR_W-1:0]    client_ar_addr,
-    input  logic [7:0]               client_ar_len,
-    output logic                     client_r_valid,
-    output logic [AXI_ID_W-1:0]      client_r_id,
-    output logic [AXI_DATA_W-1:0]    client_r_data,
-    output logic [1:0]               client_r_resp,
-    output logic                     client_r_last,
-    output logic                     m_axi_arvalid,
-    input  logic                     m_axi_arready,
-    output logic [AXI_ID_W-1:0]      m_axi_arid,
-    output logic [AXI_ADDR_W-1:0]    m_axi_araddr,
-    output logic [7:0]               m_axi_arlen,
-    output logic [2:0]               m_axi_arsize,
-    output logic [1:0]               m_axi_arburst,
-    input  logic                     m_axi_rvalid,
-    output logic                     m_axi_rready,
-    input  logic [AXI_ID_W-1:0]      m_axi_rid,
-    input  logic [AXI_DATA_W-1:0]    m_axi_rdata,
-    input  logic [1:0]               m_axi_rresp,
-    input  logic                     m_axi_rlast,
-    output logic                     fault_valid,
-    input  logic                     fault_ready,
-    output logic [2:0]               fault_kind,
-    output logic [2:0]               fault_status,
-    output logic [VA_W-1:0]          fault_address,
-    output err_count_t                err_event,
-    output perf_count_t               perf_event
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         use_tlb,
+    output logic                         mmu_req_valid,
+    input  logic                         mmu_req_ready,
+    output logic        [ WALK_ID_W-1:0] mmu_req_id,
+    output logic        [     VPN_W-1:0] mmu_req_vpn,
+    input  logic                         mmu_rsp_valid,
+    output logic                         mmu_rsp_ready,
+    input  logic        [ WALK_ID_W-1:0] mmu_rsp_id,
+    input  logic        [     PPN_W-1:0] mmu_rsp_ppn,
+    input  logic                         mmu_rsp_page_size,
+    input  logic        [           1:0] mmu_rsp_fault,
+    input  logic                         alloc_valid,
+    output logic                         alloc_ready,
+    output logic                         alloc_spare,
+    input  logic        [    SLOT_W-1:0] alloc_slot,
+    input  logic        [ LINE_VA_W-1:0] alloc_line_va,
+    output logic                         update_valid,
+    output logic        [    SLOT_W-1:0] update_slot,
+    output logic        [           1:0] update_state,
+    output logic                         update_xlate,
+    output logic                         update_data_error,
+    input  logic                         refetch_valid,
+    output logic                         refetch_ready,
+    input  logic        [    SLOT_W-1:0] refetch_slot,
+    input  logic        [ LINE_VA_W-1:0] refetch_line_va,
+    input  logic                         refetch_va_bad,
+    output logic                         fill_valid,
+    output logic        [    SLOT_W-1:0] fill_slot,
+    output logic                         fill_half,
+    output logic        [AXI_DATA_W-1:0] fill_data,
+    output logic                         xlate_req_valid,
+    input  logic                         xlate_req_ready,
+    output logic        [           7:0] xlate_req_id,
+    output logic        [     VPN_W-1:0] xlate_req_vpn,
+    input  logic                         xlate_rsp_valid,
+    input  logic        [           7:0] xlate_rsp_id,
+    input  logic        [     PPN_W-1:0] xlate_rsp_ppn,
+    input  logic                         xlate_rsp_fault,
+    input  logic                         client_ar_valid,
+    output logic                         client_ar_ready,
+    input  logic        [  AXI_ID_W-1:0] client_ar_id,
+    input  logic        [AXI_ADDR_W-1:0] client_ar_addr,
+    input  logic        [           7:0] client_ar_len,
+    output logic                         client_r_valid,
+    output logic        [  AXI_ID_W-1:0] client_r_id,
+    output logic        [AXI_DATA_W-1:0] client_r_data,
+    output logic        [           1:0] client_r_resp,
+    output logic                         client_r_last,
+    output logic                         m_axi_arvalid,
+    input  logic                         m_axi_arready,
+    output logic        [  AXI_ID_W-1:0] m_axi_arid,
+    output logic        [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic        [           7:0] m_axi_arlen,
+    output logic        [           2:0] m_axi_arsize,
+    output logic        [           1:0] m_axi_arburst,
+    input  logic                         m_axi_rvalid,
+    output logic                         m_axi_rready,
+    input  logic        [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic        [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic        [           1:0] m_axi_rresp,
+    input  logic                         m_axi_rlast,
+    output logic                         fault_valid,
+    input  logic                         fault_ready,
+    output logic        [           2:0] fault_kind,
+    output logic        [           2:0] fault_status,
+    output logic        [      VA_W-1:0] fault_address,
+    output err_count_t                   err_event,
+    output perf_count_t                  perf_event
 );
-  abt_line_if line (.clk(clk), .rst_n(rst_n));
-  abt_xlate_if xlate (.clk(clk), .rst_n(rst_n));
-  abt_axi_rd_if client (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(fault_rec_t)) fault_out (.clk(clk), .rst_n(rst_n));
+  abt_line_if line (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_xlate_if xlate (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_axi_rd_if client (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fault_rec_t)
+  ) fault_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Tag stage and data store
   assign line.alloc_valid = alloc_valid;
@@ -109,8 +123,14 @@ module abt_miss_tb
   assign line.release_slot = '0;
 
   // TLB model on the ports, or the micro-TLB
-  abt_xlate_if tlb (.clk(clk), .rst_n(rst_n));
-  abt_ctrl_if ctrl (.clk(clk), .rst_n(rst_n));
+  abt_xlate_if tlb (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_ctrl_if ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   err_count_t tlb_err;
 
   assign xlate_req_valid = xlate.req_valid;
@@ -128,7 +148,6 @@ module abt_miss_tb
   assign ctrl.cfg = '0;
   assign ctrl.texel_inval_pending = 1'b0;
   assign ctrl.desc_inval_pending = 1'b0;
-  assign ctrl.texel_inval_go = 1'b0;
   assign ctrl.desc_inval_go = 1'b0;
   assign ctrl.tlb_inval_req = 1'b0;
 

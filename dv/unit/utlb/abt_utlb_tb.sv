@@ -2,32 +2,38 @@
 module abt_utlb_tb
   import abt_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    req_valid,
-    output logic                    req_ready,
-    input  logic [7:0]              req_id,
-    input  logic [VPN_W-1:0]        req_vpn,
-    output logic                    rsp_valid,
-    output logic [7:0]              rsp_id,
-    output logic [PPN_W-1:0]        rsp_ppn,
-    output logic                    rsp_fault,
-    input  logic                    tlb_inval_req,
-    output logic                    inval_done,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       req_valid,
+    output logic                       req_ready,
+    input  logic       [          7:0] req_id,
+    input  logic       [    VPN_W-1:0] req_vpn,
+    output logic                       rsp_valid,
+    output logic       [          7:0] rsp_id,
+    output logic       [    PPN_W-1:0] rsp_ppn,
+    output logic                       rsp_fault,
+    input  logic                       tlb_inval_req,
+    output logic                       inval_done,
     output err_count_t                 err_event,
-    output logic                    mmu_req_valid,
-    input  logic                    mmu_req_ready,
-    output logic [WALK_ID_W-1:0]    mmu_req_id,
-    output logic [VPN_W-1:0]        mmu_req_vpn,
-    input  logic                    mmu_rsp_valid,
-    output logic                    mmu_rsp_ready,
-    input  logic [WALK_ID_W-1:0]    mmu_rsp_id,
-    input  logic [PPN_W-1:0]        mmu_rsp_ppn,
-    input  logic                    mmu_rsp_page_size,
-    input  logic [1:0]              mmu_rsp_fault
+    output logic                       mmu_req_valid,
+    input  logic                       mmu_req_ready,
+    output logic       [WALK_ID_W-1:0] mmu_req_id,
+    output logic       [    VPN_W-1:0] mmu_req_vpn,
+    input  logic                       mmu_rsp_valid,
+    output logic                       mmu_rsp_ready,
+    input  logic       [WALK_ID_W-1:0] mmu_rsp_id,
+    input  logic       [    PPN_W-1:0] mmu_rsp_ppn,
+    input  logic                       mmu_rsp_page_size,
+    input  logic       [          1:0] mmu_rsp_fault
 );
-  abt_xlate_if xlate (.clk(clk), .rst_n(rst_n));
-  abt_ctrl_if ctrl (.clk(clk), .rst_n(rst_n));
+  abt_xlate_if xlate (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_ctrl_if ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign xlate.req_valid = req_valid;
   assign xlate.req_id = req_id;
@@ -41,7 +47,6 @@ module abt_utlb_tb
   assign ctrl.cfg = '0;
   assign ctrl.texel_inval_pending = 1'b0;
   assign ctrl.desc_inval_pending = 1'b0;
-  assign ctrl.texel_inval_go = 1'b0;
   assign ctrl.desc_inval_go = 1'b0;
   assign ctrl.tlb_inval_req = tlb_inval_req;
 
