@@ -83,11 +83,6 @@ module abt_miss_route
   logic                  entry_second_q;
   logic                  entry_error_held_q;
   logic                  entry_drop_held_q;
-  logic                  entry_wait;
-  logic                  entry_second;
-  logic                  entry_error_held;
-  logic                  entry_drop_held;
-  logic                  ref_bad;
   logic                  second;
   logic                  write;
 
@@ -138,26 +133,21 @@ module abt_miss_route
     end
   end
 
-  assign entry_wait = entry_wait_q;
-  assign ref_bad = entry_ref_bad_q;
-  assign entry_second = entry_second_q;
-  assign entry_error_held = entry_error_held_q;
-  assign entry_drop_held = entry_drop_held_q;
-
   // Routing by ID
   assign entry = id_q[ENTRY_W-1:0];
   assign beat_valid = valid_q;
-  assign fill_beat = valid_q && !id_q[AXI_ID_W-1] && entry_wait;
+  assign fill_beat = valid_q && !id_q[AXI_ID_W-1] && entry_wait_q;
   assign refetch_beat = valid_q && (id_q == ARID_REFETCH) && refetch_wait;
 
   assign beat_error = resp_q[1];
-  assign second = refetch_beat ? refetch_second : entry_second;
+  assign second = refetch_beat ? refetch_second : entry_second_q;
   assign beat_slot = refetch_beat ? refetch_slot : entry_slot_q;
-  assign beat_drop = (fill_beat && (entry_drop_held || ref_bad)) || (refetch_beat && refetch_drop);
-  assign beat_new_drop = fill_beat && ref_bad && !entry_drop_held;
+  assign beat_drop = (fill_beat && (entry_drop_held_q || entry_ref_bad_q))
+                     || (refetch_beat && refetch_drop);
+  assign beat_new_drop = fill_beat && entry_ref_bad_q && !entry_drop_held_q;
   assign write = (fill_beat || refetch_beat) && !beat_drop && !beat_error;
   assign beat_last = (fill_beat || refetch_beat) && second;
-  assign burst_error = beat_error || (refetch_beat ? refetch_error_held : entry_error_held);
+  assign burst_error = beat_error || (refetch_beat ? refetch_error_held : entry_error_held_q);
   assign burst_done = beat_last && !beat_drop;
 
   // Data store write, straight from the beat register: every input of the write is a flop
