@@ -20,6 +20,7 @@ module abt_miss_prop_chk
 );
   logic [FILL_ENTRIES-1:0] live_q;
   logic [FILL_ENTRIES-1:0] burst_open_q;
+  logic [FILL_ENTRIES-1:0] issued_q;
   logic                    refetch_open_q;
   logic                    ar_fill;
   logic                    r_fill;
@@ -36,6 +37,7 @@ module abt_miss_prop_chk
     if (!rst_n) begin
       live_q <= '0;
       burst_open_q <= '0;
+      issued_q <= '0;
       refetch_open_q <= 1'b0;
     end else begin
       if (fill_freed) begin
@@ -46,6 +48,13 @@ module abt_miss_prop_chk
       end
       if (alloc_fire) begin
         live_q[alloc_entry] <= 1'b1;
+      end
+
+      if (alloc_fire) begin
+        issued_q[alloc_entry] <= 1'b0;
+      end
+      if (ar_fill) begin
+        issued_q[ar_entry] <= 1'b1;
       end
 
       if (r_fill && r_last) begin
@@ -78,10 +87,13 @@ module abt_miss_prop_chk
   a_live_table :
   assert property (@(posedge clk) disable iff (!rst_n) live_q == ~entry_free);
 
-  // ARIDs: a fill's ARID is its live entry, reused only after both beats came back
+  // ARIDs: a fill's ARID is its live entry, sent once per allocation and reused only
+  // after both beats came back
   a_ar_fill_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_fill |-> (live_q[ar_entry] && !burst_open_q[ar_entry]));
+  a_ar_fill_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fill |-> !issued_q[ar_entry]);
   a_ar_refetch_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ar_fire && (ar_id == ARID_REFETCH)) |-> !refetch_open_q);

@@ -189,7 +189,8 @@ module abt_miss_refetch
   // Requests to the rest of the table
   assign update_want = (state_q == REFETCH_OWNER) && !slot_owned && !lost && !drop_q;
   assign xlate_want = (state_q == REFETCH_XLATE);
-  assign ar_want = (state_q == REFETCH_AR) && !pa_bad && !drop_q;
+  // A request word that fails its check closes the entry, so it sends no AR in that cycle
+  assign ar_want = (state_q == REFETCH_AR) && !pa_bad && !stop;
 
   assign beat_wait = (state_q == REFETCH_DATA);
   assign beat_second = beat_q;
