@@ -13,27 +13,16 @@ module abt_data_prop_chk
     input logic                 pass_ready,
     input logic                 fault_ready
 );
-  localparam int unsigned HEAD_BOUND = 2;
-  localparam int unsigned WAIT_W = 2;
-
   // Every line of the head is READY or ERROR, or has an unreadable state that ends in a
   // refetch, and neither output holds back
-  logic              head_free;
-  logic [WAIT_W-1:0] head_wait;
+  logic head_free;
 
   assign head_free = rd_valid && (payload_bad || (&line_settled))
                      && !refetch_wait && pass_ready && fault_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !head_free || rd_advance || rewind) begin
-      head_wait <= '0;
-    end else if (head_wait != '1) begin
-      head_wait <= head_wait + 1'b1;
-    end
-  end
-
+  // A free head is taken in the same cycle
   a_head_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) head_wait <= WAIT_W'(HEAD_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n) head_free |-> rd_advance || rewind);
   a_head_stays :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rd_valid && !rd_advance && !rewind) |=> rd_valid);

@@ -1,0 +1,225 @@
+// Tag stage in a model of its FIFO, miss table and data store, watching one line's references
+module abt_fv_tag
+  import abt_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 4
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         sub_valid,
+    input logic        [ TAG_BANKS-1:0] sub_line_valid,
+    input logic                         sub_null_pass,
+    input logic                         fifo_stall,
+    input logic                         retire,
+    input logic                         alloc_ready,
+    input logic                         alloc_spare,
+    input logic                         update_valid,
+    input logic        [TAG_BANK_W-1:0] update_bank,
+    input logic        [ TAG_WAY_W-1:0] update_way,
+    input line_state_e                  update_state,
+    input logic                         update_xlate,
+    input logic                         update_data_error,
+    input logic                         inval_request,
+    input logic        [TAG_BANK_W-1:0] watch_bank,
+    input logic        [ TAG_WAY_W-1:0] watch_way
+);
+  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  // Every line address is zero, so every lookup goes to set 0 with tag 0
+  localparam logic [TAG_SET_W-1:0] SET = '0;
+
+  abt_stream_if #(
+      .payload_t(subpass_t)
+  ) sub_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_stream_if #(
+      .payload_t(fp_entry_t)
+  ) entry_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_line_if line (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  abt_ctrl_if ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  err_count_t  err_event;
+  perf_count_t perf_event;
+  logic        fifo_empty;
+  logic        inval_pending;
+
+  abt_tag dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sub_in(sub_in.sink),
+      .entry_out(entry_out.source),
+      .line(line.tag),
+      .ctrl(ctrl.unit),
+      .fifo_empty(fifo_empty),
+      .err_event(err_event),
+      .perf_event(perf_event)
+  );
+
+  // Footprint FIFO: the lines of each entry, released in order when the data store retires it
+  logic [   TAG_BANKS-1:0]             fifo_line_valid[FIFO_DEPTH];
+  logic [   TAG_BANKS-1:0][SLOT_W-1:0] fifo_line_slot [FIFO_DEPTH];
+  logic [  FIFO_PTR_W-1:0]             write_ptr;
+  logic [  FIFO_PTR_W-1:0]             read_ptr;
+  logic [FIFO_COUNT_W-1:0]             fifo_count;
+  logic                                push;
+  logic                                pop;
+
+  assign fifo_empty = fifo_count == '0;
+  assign push = entry_out.valid && entry_out.ready;
+  assign pop = retire && !fifo_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr  <= '0;
+      read_ptr   <= '0;
+      fifo_count <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      fifo_count <= fifo_count + FIFO_COUNT_W'(push) - FIFO_COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      fifo_line_valid[write_ptr] <= entry_out.data.side.line_valid;
+      fifo_line_slot[write_ptr]  <= entry_out.data.side.line_slot;
+    end
+  end
+
+  // Stage inputs
+  always_comb begin
+    sub_in.valid = sub_valid;
+    sub_in.data = '0;
+    sub_in.data.mark.null_pass = sub_null_pass;
+    sub_in.data.line_valid = sub_line_valid;
+    entry_out.ready = fifo_count != FIFO_COUNT_W'(FIFO_DEPTH) && !fifo_stall;
+
+    line.alloc_ready = alloc_ready;
+    line.alloc_spare = alloc_spare;
+    line.update_valid = update_valid;
+    line.update_slot = {update_bank, SET, update_way};
+    line.update_state = update_state;
+    line.update_xlate = update_xlate;
+    line.update_data_error = update_data_error;
+    line.head_slot = '0;
+    line.release_valid = pop && |fifo_line_valid[read_ptr];
+    line.release_line = fifo_line_valid[read_ptr];
+    line.release_slot = fifo_line_slot[read_ptr];
+
+    ctrl.texel_inval_pending = inval_pending;
+  end
+
+  // Texel invalidate held pending until answered, as REG does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inval_pending <= 1'b0;
+    end else if (ctrl.texel_inval_done) begin
+      inval_pending <= 1'b0;
+    end else if (inval_request) begin
+      inval_pending <= 1'b1;
+    end
+  end
+
+  // Reset in the first cycle, then the watched line stays the same
+  logic                  started = 1'b0;
+  logic [TAG_BANK_W-1:0] watch_bank_q;
+  logic [ TAG_WAY_W-1:0] watch_way_q;
+  logic [    SLOT_W-1:0] watch_slot;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    watch_bank_q <= watch_bank;
+    watch_way_q <= watch_way;
+  end
+
+  assign watch_slot = {watch_bank, SET, watch_way};
+
+  // Shadow count of the FIFO entries that use the watched line
+  logic [REFCOUNT_W-1:0] shadow;
+  logic                  watch_push;
+  logic                  watch_release;
+
+  assign watch_push = push && entry_out.data.side.line_valid[watch_bank]
+                      && entry_out.data.side.line_slot[watch_bank] == watch_slot;
+  assign watch_release = line.release_valid && line.release_line[watch_bank]
+                         && line.release_slot[watch_bank] == watch_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dut.clear_q) begin
+      shadow <= '0;
+    end else begin
+      shadow <= shadow + REFCOUNT_W'(watch_push) - REFCOUNT_W'(watch_release);
+    end
+  end
+
+  // References of the watched line: FIFO entries, the output register and the lookup stage
+  logic [REFCOUNT_W-1:0] held;
+
+  always_comb begin
+    held = shadow;
+    if (entry_out.valid && entry_out.data.side.line_valid[watch_bank]
+        && entry_out.data.side.line_slot[watch_bank] == watch_slot) begin
+      held = held + 1'b1;
+    end
+    if (dut.lookup_valid_q && dut.resolved_q[watch_bank]
+        && {watch_bank, dut.lookup_set_q[watch_bank], dut.way_q[watch_bank]} == watch_slot) begin
+      held = held + 1'b1;
+    end
+  end
+
+  // Victim and stored count of the watched line, read where the bank decodes them
+  logic [TAG_BANKS-1:0]                 bank_victim;
+  logic [TAG_BANKS-1:0]                 bank_release_good;
+  logic [TAG_BANKS-1:0][REFCOUNT_W-1:0] bank_release_count;
+
+  for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
+    assign bank_victim[bank] = dut.bank_alloc_write[bank]
+        && {TAG_BANK_W'(bank), dut.lookup_set_q[bank], dut.bank_victim_way[bank]} == watch_slot;
+    assign bank_release_good[bank] = !dut.g_bank[bank].u_bank.count_down_lost
+        && !dut.g_bank[bank].u_bank.pinned_q[dut.g_bank[bank].u_bank.release_index];
+    assign bank_release_count[bank] = dut.g_bank[bank].u_bank.release_count_word[REFCOUNT_W-1:0];
+  end
+
+  // Environment: the miss table never writes INVALID and has a spare entry only when it
+  // is ready
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+      assume (watch_bank == watch_bank_q);
+      assume (watch_way == watch_way_q);
+      assume (!update_valid || update_state != LINE_INVALID);
+      assume (!alloc_spare || alloc_ready);
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      if (|bank_victim) begin
+        assert (held == '0);
+      end
+      if (watch_release && bank_release_good[watch_bank]) begin
+        assert (bank_release_count[watch_bank] == held);
+      end
+    end
+  end
+endmodule
