@@ -30,10 +30,10 @@ def line_in_set(rng, tag_set, taken=()):
 
 
 def read_bank(subs):
-    """Data bank of the first texel that reads memory."""
+    """Data bank of the first texel that reads memory. Border and cube corner texels read none."""
     for sub in subs:
         for ref in sub["texel"]:
-            if ref["valid"] and not ref["border"]:
+            if ref["valid"] and not ref["border"] and not ref["corner"]:
                 return ref["bank"]
     raise AssertionError("no texel reads memory")
 

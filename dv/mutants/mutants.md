@@ -21,7 +21,7 @@ moves to the list at the end.
 | M04 | rtl/units/abt_addr_split.sv:79 | control | eq-to-ne | `last_take = (remaining & ~take) == '0;` | `last_take = (remaining & ~take) != '0;` | unit:addr | killed by unit:addr:test_one_texel_level |
 | M05 | rtl/units/abt_dsc_level.sv:86 | control | invert-rhs | `step <= STEP_IDLE;` | `step <= ~(STEP_IDLE);` | unit:dsc | killed by unit:dsc:hits_and_fills |
 | M06 | rtl/units/abt_miss_refetch.sv:232 | control | invert-rhs | `state_q <= REFETCH_CLOSE;` | `state_q <= ~(REFETCH_CLOSE);` | unit:miss | killed by unit:miss:refetch_lost_before_pending |
-| M07 | rtl/units/abt_miss_route.sv:119 | control | or-to-and | `assign beat_drop = (fill_beat && (entry_drop_held \|\| ref_bad)) \|\| (refetch_beat && refetch_drop);` | `assign beat_drop = (fill_beat && (entry_drop_held && ref_bad)) \|\| (refetch_beat && refetch_drop);` | unit:miss | killed by unit:miss:entry_word_errors |
+| M07 | rtl/units/abt_miss_route.sv:119 | control | or-to-and | `assign beat_drop = (fill_beat && (entry_drop_held \|\| ref_bad)) \|\| (refetch_beat && refetch_drop);` | `assign beat_drop = (fill_beat && (entry_drop_held && ref_bad)) \|\| (refetch_beat && refetch_drop);` | unit:miss | line gone |
 | M08 | rtl/units/abt_tag.sv:95 | control | and-to-or | `assign compare_move = compare_valid_q && (!lookup_valid_q \|\| lookup_advance);` | `assign compare_move = compare_valid_q \|\| (!lookup_valid_q \|\| lookup_advance);` | unit:cache | killed by unit:cache:same_line_twice |
 | M09 | rtl/units/abt_miss_route.sv:107 | control | eq-to-ne | `assign refetch_beat = valid_q && (id_q == ARID_REFETCH) && refetch_wait;` | `assign refetch_beat = valid_q && (id_q != ARID_REFETCH) && refetch_wait;` | unit:miss | killed by unit:miss:refetches |
 | M10 | rtl/units/abt_cube.sv:276 | control | minus-to-plus | `if (short_valid[DIFF_READY-1]) begin` | `if (short_valid[DIFF_READY+1]) begin` | unit:lod | line gone |
@@ -50,6 +50,7 @@ moves to the list at the end.
 | M33 | rtl/units/abt_miss_ar.sv:226 | control | invert-rhs | `assign refetch_go = ar_load && refetch_want;` | `assign refetch_go = ~(ar_load && refetch_want);` | unit:miss | killed by unit:miss:fills |
 | M34 | rtl/units/abt_data.sv:463 | data | invert-rhs | `pass_emit.fault_va = bus_va_next;` | `pass_emit.fault_va = ~(bus_va_next);` | unit:cache | killed by unit:cache:same_line_twice |
 | M35 | rtl/units/abt_cube_layer.sv:19 | data | invert-rhs | `assign mantissa = {1'b1, r[22:0]};` | `assign mantissa = ~({1'b1, r[22:0]});` | unit:lod | killed by unit:lod:test_lane_mask_and_status |
+| M36 | rtl/units/abt_tag.sv:406 | control | invert-rhs | `err_next[CNT_META_ERROR] = EVENT_W'(meta_sent);` | `err_next[CNT_META_ERROR] = ~(EVENT_W'(meta_sent));` | unit:cache | killed by unit:cache:refcount_errors |
 
 ## Notes on the results
 
