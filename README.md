@@ -69,8 +69,8 @@ NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`)
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab,
 formal, every mutant row, and then the test suite through `make coverage`,
 whose last line is the test count. On a clean clone on an 8-core machine the
-whole of `.ci/run` took 24 minutes (formal 2, mutants 7, the suite under
-coverage 15). A test that is listed in
+whole of `.ci/run` took 28 minutes (formal about 3, mutants 7, the suite
+under coverage 16) while a synthesis run shared the machine. A test that is listed in
 `dv/known_failures.txt` still runs and is counted as failed, but it does not
 fail CI. Every other failure does.
 
@@ -103,15 +103,16 @@ Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 97.09% | make coverage |
+| RTL line coverage over the whole suite, checkers excluded | 90% | 97.14% | make coverage |
 | RTL branch coverage over the whole suite, checkers excluded | 90% | 94.90% | make coverage |
-| Functional cover points of `doc/testplan.rst` | all hit | see the known issues for the bins not hit | make coverage |
-| SymbiYosys proofs | pass | 5 of 5 pass (2 full, 3 bounded at depths 8 to 18) | make formal |
-| Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29), 434 s with 6 jobs | make mutants |
+| Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
+| SymbiYosys proofs | pass | 8 of 8 pass: 4 full (result return, footprint FIFO, miss table, data-store head) and 4 bounded (front end at depths 16 and 18, tag bank and tag stage at depth 8) | make formal |
+| Murphi models, each within five minutes | pass | both pass: line protocol 1,221,828 states in 23 to 37 s, tag pipeline 414,478 states in 90 to 114 s, 8 threads on a loaded machine | make model |
+| Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29), 425 s with 6 jobs | make mutants |
 
-The mutant table holds 35 rows. The lines of M01, M10, M14, M17 and M20 are
-gone since the filter, descriptor cache and miss table were rebuilt, so
-M31 to M35 were drawn by the same script to bring the rows that run back to 30.
+The mutant table holds 36 rows. The lines of M01, M07, M10, M14, M17 and M20
+are gone since the filter, descriptor cache and miss table were rebuilt, so
+M31 to M36 were drawn by the same script to bring the rows that run back to 30.
 
 The model checks itself over 3,000 random quads as well (0.31 of the bound,
 `python -m model.selfcheck` in `dv/tb`).
@@ -162,12 +163,11 @@ yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them.
 
 - `make synth` of the whole block (`abt_tmu`) did not finish, and neither did the tag stage on its own. The block is over a million cells, and ABC did not complete on this machine in the time available. The FIFO and data store were not run. So there is no block-level timing, area or clock figure, and no path of the tag stage, FIFO or data store has been timed at 320 MHz.
-- The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. The warps finish about 1,040 cycles apart where 512 sub-passes were expected, probably because the four lanes, 16 texels apart, fall into one tag bank. This was not investigated.
-- The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. The path from the last fill beat to the data-store read still takes 3 cycles: the miss table's R register, its fill register and the RAM write. A write-to-read bypass in the data store would save one, and the miss table could drive the fill port straight from the R register to save another. Neither was done.
-- Formal proofs exist for result order and credits (full for result return, bounded at depths 16 and 18 through the front end, which reaches only the first warp), the footprint FIFO (full) and the victim rule of one tag bank (bounded at depth 8, set 0, no ECC errors). The miss table's rules (each entry completes once, no shared ARID), the reference count against the FIFO entries and the data store's head progress are checked only as SVA in the bound checkers during simulation, with no proof.
-- Functional cover points not hit (`make coverage` lists them): 174 of the 270 format by filter by address mode by view bins, because most tests use RGBA8; the permission kind of translation fault; a TLB parity error at the top level (the micro-TLB bench covers it); a full footprint FIFO, which no test reports; and the TLB_PARITY and REQ_DBE counters read nonzero over APB.
-- The line-protocol Murphi model took 1,185 s on a loaded machine, past the five-minute rule for a model. It has not been timed on a quiet one, and it was not cut down.
+- The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. A count of the tag stage's and data store's cycles over that test (a monitor not kept in the tree) shows every pass split into exactly four sub-passes by the data-bank rule, so an 8-quad warp takes 1,024 sub-passes. The data bank of a texel is {y[1:0], x[2]}, and the four lanes, 16 texels apart, read the same banks of four different lines. The tag banks would allow about 3.1 sub-passes per pass, so no tag-bank mapping helps. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle needs its own design and was not attempted.
+- The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. A line's last fill beat reaches a data-store read in 2 cycles (`unit:cache:fill_to_read`). A write-to-read bypass that saves one cycle was built and measured at 590 cycles, but the data store with it missed 3,125 ps by 74 ps before placement (`make synth SYNTH_TOP=abt_data`), on the fill slot input that drives all 48 RAM macros unbuffered, so it was not taken.
+- Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp. The tag stage's reference counts and victim rule are proved to depth 8 (`tag_refcount.sby`), which ends before a clear point takes back references, so longer sequences rest on the bound checker in simulation. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end.
+- A register read made as the last act of a test is not seen by the APB monitor, which reports an access on the edge after the master returns its data. Tests that need such a read counted wait two cycles before they end (`doc/testplan.rst`).
 - A PENDING line whose state parity flips is not seen as PENDING by the tag stage's clear point, so a late fill could land on a reused slot. This needs two faults, which is outside the specification's fault model, as are both SECDED copies of a fill entry's slot failing at once, and a quad that ends in DATA_ERROR while another of its passes would have faulted.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
-- The injection tests find lines, FIFO entries, miss entries and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR.
+- The injection tests find lines, FIFO entries, miss entries, TLB entries and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR.
 - The mutant draw treats `rewind` as data rather than control, may draw a line inside a reset branch, and draws only from `rtl/units`.
