@@ -40,15 +40,37 @@ interface abt_ctrl_if
       input desc_busy,
       input warps_idle
   );
-  modport unit(
+  // One modport per unit, so that each answer has exactly one driver
+  modport fe(
       input cfg,
       input texel_inval_pending,
       input desc_inval_pending,
       input desc_inval_go,
       input tlb_inval_req,
-      output texel_inval_done,
-      output desc_inval_done,
-      output desc_busy,
       output warps_idle
+  );
+  modport dsc(
+      input cfg,
+      input texel_inval_pending,
+      input desc_inval_pending,
+      input desc_inval_go,
+      input tlb_inval_req,
+      output desc_inval_done,
+      output desc_busy
+  );
+  modport tag(
+      input cfg,
+      input texel_inval_pending,
+      input desc_inval_pending,
+      input desc_inval_go,
+      input tlb_inval_req,
+      output texel_inval_done
+  );
+  modport utlb(
+      input cfg,
+      input texel_inval_pending,
+      input desc_inval_pending,
+      input desc_inval_go,
+      input tlb_inval_req
   );
 endinterface

@@ -15,7 +15,7 @@ module abt_dsc
            abt_prefetch_if.dsc  prefetch,
            abt_axi_rd_if.client axi,
            abt_dsc_side_if.dsc  side,
-           abt_ctrl_if.unit     ctrl,
+           abt_ctrl_if.dsc      ctrl,
            abt_stream_if.source fault_out,
     output err_count_t          err_event
 );

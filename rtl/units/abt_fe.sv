@@ -24,7 +24,7 @@ module abt_fe
            abt_stream_if.source                      quad_out,
            abt_prefetch_if.fe                        prefetch,
            abt_warp_if.fe                            warp,
-           abt_ctrl_if.unit                          ctrl,
+           abt_ctrl_if.fe                            ctrl,
            abt_stream_if.source                      fault_out,
     output logic                                     quiet,
     output err_count_t                               err_event,

@@ -17,7 +17,7 @@ module abt_tag
            abt_stream_if.sink   sub_in,
            abt_stream_if.source entry_out,
            abt_line_if.tag      line,
-           abt_ctrl_if.unit     ctrl,
+           abt_ctrl_if.tag      ctrl,
     input  logic                fifo_empty,
     output err_count_t          err_event,
     output perf_count_t         perf_event

@@ -9,7 +9,7 @@ module abt_utlb
     input  logic                            clk,
     input  logic                            rst_n,
            abt_xlate_if.tlb                 xlate,
-           abt_ctrl_if.unit                 ctrl,
+           abt_ctrl_if.utlb                 ctrl,
     output logic                            mmu_req_valid,
     input  logic                            mmu_req_ready,
     output logic            [WALK_ID_W-1:0] mmu_req_id,
