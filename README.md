@@ -140,15 +140,21 @@ macros, slack in picoseconds, and a positive slack meets 320 MHz.
 | abt_ret | 3,819 | 611.3 | 0 | +1,276.9 |
 | abt_fault | 6,437 | 1,383.9 | 2 | +1,377.5 |
 | abt_regs | 11,127 | 1,332.5 | 0 | +1,059.3 |
-| abt_tag, abt_fpfifo, abt_data | not finished | | | |
+| abt_tag | 175,524 | 23,356.2 | 0 | +498.2 |
+| abt_fpfifo | 16,198 | 16,556.4 | 52 | +1,242.6 |
+| abt_data | 78,828 | 22,931.2 | 48 | +1,011.7 |
 | abt_tmu (whole block) | not finished | | | |
 
 The unit runs were made while the RTL was being finished, each on the unit as
-it stood then. The front end and register rows predate the last change to the
-texel invalidate (two gates fewer in the issue enable), the miss row predates a
-split of its update logic into its own module that moved no gate, and the
-cube, LOD and addressing rows were run with different ABC scripts
-(`syn/README.rst` says which). No unit that finished has a failing path, so no
+it stood then. The front end and register rows predate the last two changes
+to the texel invalidate (two gates fewer in the issue enable, then the go
+pulse and two register flops removed), the miss row predates a split of its
+update logic into its own module that moved no gate and one more term in the
+refetch's AR request, and the cube, LOD and addressing rows were run with
+different ABC scripts (`syn/README.rst` says which). The tag stage, FIFO and
+data store were run with the flow's hierarchical synthesis
+(`SYNTH_HIERARCHICAL=1`), which maps each kept module on its own. Flat, the tag
+stage did not finish ABC in 45 minutes. No unit that finished has a failing path, so no
 timing exception is written and no stage was added for timing. The filter before its rebuild did not
 finish `make synth` (ABC stopped after 27 minutes at 14 GB), so its size before
 and after is compared in Yosys word-level cells (`read_slang`, `proc`,
@@ -162,7 +168,7 @@ Each line is a failing test, a missed target, a check not run or a part not
 yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them.
 
-- `make synth` of the whole block (`abt_tmu`) did not finish, and neither did the tag stage on its own. The block is over a million cells, and ABC did not complete on this machine in the time available. The FIFO and data store were not run. So there is no block-level timing, area or clock figure, and no path of the tag stage, FIFO or data store has been timed at 320 MHz.
+- `make synth` of the whole block (`abt_tmu`) has not completed, so there is no block-level timing, area or clock figure, and paths between units are timed only against the 781 ps port budgets of each unit's own run. Flat, ABC did not finish in two attempts on over a million cells. With `SYNTH_HIERARCHICAL=1`, ABC mapped all 495 kept modules in 96 minutes, but the flow's final `check -assert` stopped the run before the netlist was written. The four units that shared the control interface's one unit modport each had every answer as an output port, so each answer had four drivers once the units were kept apart. Every unit now has its own modport and `make elab` checks the design with its units kept apart, but the run (2 h 13 min) was not repeated in time.
 - The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. A count of the tag stage's and data store's cycles over that test (a monitor not kept in the tree) shows every pass split into exactly four sub-passes by the data-bank rule, so an 8-quad warp takes 1,024 sub-passes. The data bank of a texel is {y[1:0], x[2]}, and the four lanes, 16 texels apart, read the same banks of four different lines. The tag banks would allow about 3.1 sub-passes per pass, so no tag-bank mapping helps. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle needs its own design and was not attempted.
 - The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. A line's last fill beat reaches a data-store read in 2 cycles (`unit:cache:fill_to_read`). A write-to-read bypass that saves one cycle was built and measured at 590 cycles, but the data store with it missed 3,125 ps by 74 ps before placement (`make synth SYNTH_TOP=abt_data`), on the fill slot input that drives all 48 RAM macros unbuffered, so it was not taken.
 - Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp. The tag stage's reference counts and victim rule are proved to depth 8 (`tag_refcount.sby`), which ends before a clear point takes back references, so longer sequences rest on the bound checker in simulation. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end.
