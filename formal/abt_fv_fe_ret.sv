@@ -96,7 +96,7 @@ module abt_fv_fe_ret
       .quad_out(quad_out.source),
       .prefetch(prefetch.fe),
       .warp(warp.fe),
-      .ctrl(ctrl.unit),
+      .ctrl(ctrl.fe),
       .fault_out(fault_out.source),
       .quiet(quiet),
       .err_event(err_event),

@@ -61,7 +61,7 @@ module abt_fv_tag
       .sub_in(sub_in.sink),
       .entry_out(entry_out.source),
       .line(line.tag),
-      .ctrl(ctrl.unit),
+      .ctrl(ctrl.tag),
       .fifo_empty(fifo_empty),
       .err_event(err_event),
       .perf_event(perf_event)
