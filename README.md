@@ -69,8 +69,8 @@ NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`)
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab,
 formal, every mutant row, and then the test suite through `make coverage`,
 whose last line is the test count. On a clean clone on an 8-core machine the
-whole of `.ci/run` took 28 minutes (formal about 3, mutants 7, the suite
-under coverage 16) while a synthesis run shared the machine. A test that is listed in
+whole of `.ci/run` took 26 minutes (formal about 3, mutants 7, the suite
+under coverage 14) while a synthesis run shared the machine. A test that is listed in
 `dv/known_failures.txt` still runs and is counted as failed, but it does not
 fail CI. Every other failure does.
 
