@@ -168,7 +168,7 @@ Each line is a failing test, a missed target, a check not run or a part not
 yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them.
 
-- `make synth` of the whole block (`abt_tmu`) has not completed, so there is no block-level timing, area or clock figure, and paths between units are timed only against the 781 ps port budgets of each unit's own run. Flat, ABC did not finish in two attempts on over a million cells. With `SYNTH_HIERARCHICAL=1`, ABC mapped all 495 kept modules in 96 minutes, but the flow's final `check -assert` stopped the run before the netlist was written. The four units that shared the control interface's one unit modport each had every answer as an output port, so each answer had four drivers once the units were kept apart. Every unit now has its own modport and `make elab` checks the design with its units kept apart, but the run (2 h 13 min) was not repeated in time.
+- `make synth` of the whole block (`abt_tmu`) has not completed, so there is no block-level timing, area or clock figure, and paths between units are timed only against the 781 ps port budgets of each unit's own run. Flat, ABC did not finish in two attempts on over a million cells. With `SYNTH_HIERARCHICAL=1`, ABC mapped all 495 kept modules in 96 minutes, but the flow's final `check -assert` stopped the run before the netlist was written. The four units that shared the control interface's one unit modport each had every answer as an output port, so each answer had four drivers once the units were kept apart. Every unit now has its own modport and `make elab` checks the design with its units kept apart. A fourth run with the new modports (and `SYNTH_MINIMUM_KEEP_SIZE=10000`) reported none of the four conflicts in the flow's check before ABC, but its ABC step had not finished after 25 minutes and was stopped, so the final check and the timing were not reached.
 - The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. A count of the tag stage's and data store's cycles over that test (a monitor not kept in the tree) shows every pass split into exactly four sub-passes by the data-bank rule, so an 8-quad warp takes 1,024 sub-passes. The data bank of a texel is {y[1:0], x[2]}, and the four lanes, 16 texels apart, read the same banks of four different lines. The tag banks would allow about 3.1 sub-passes per pass, so no tag-bank mapping helps. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle needs its own design and was not attempted.
 - The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. A line's last fill beat reaches a data-store read in 2 cycles (`unit:cache:fill_to_read`). A write-to-read bypass that saves one cycle was built and measured at 590 cycles, but the data store with it missed 3,125 ps by 74 ps before placement (`make synth SYNTH_TOP=abt_data`), on the fill slot input that drives all 48 RAM macros unbuffered, so it was not taken.
 - Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp. The tag stage's reference counts and victim rule are proved to depth 8 (`tag_refcount.sby`), which ends before a clear point takes back references, so longer sequences rest on the bound checker in simulation. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end.
