@@ -40,37 +40,9 @@ interface abt_ctrl_if
       input desc_busy,
       input warps_idle
   );
-  // One modport per unit, so that each answer has exactly one driver
-  modport fe(
-      input cfg,
-      input texel_inval_pending,
-      input desc_inval_pending,
-      input desc_inval_go,
-      input tlb_inval_req,
-      output warps_idle
-  );
-  modport dsc(
-      input cfg,
-      input texel_inval_pending,
-      input desc_inval_pending,
-      input desc_inval_go,
-      input tlb_inval_req,
-      output desc_inval_done,
-      output desc_busy
-  );
-  modport tag(
-      input cfg,
-      input texel_inval_pending,
-      input desc_inval_pending,
-      input desc_inval_go,
-      input tlb_inval_req,
-      output texel_inval_done
-  );
-  modport utlb(
-      input cfg,
-      input texel_inval_pending,
-      input desc_inval_pending,
-      input desc_inval_go,
-      input tlb_inval_req
-  );
+  // One modport per unit with only what it reads, so that each answer has exactly one driver
+  modport fe(input cfg, input desc_inval_pending, output warps_idle);
+  modport dsc(input cfg, input desc_inval_go, output desc_inval_done, output desc_busy);
+  modport tag(input texel_inval_pending, output texel_inval_done);
+  modport utlb(input tlb_inval_req);
 endinterface

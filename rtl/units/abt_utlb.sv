@@ -450,9 +450,8 @@ module abt_utlb
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The unit uses only the TLB invalidate of the control interface
-  logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl.cfg, ctrl.texel_inval_pending, ctrl.desc_inval_pending,
-                         ctrl.desc_inval_go, l2_entry.vpn};
+  // The second-level entry's tag is compared before it is read out
+  logic unused_vpn;
+  assign unused_vpn = ^l2_entry.vpn;
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
