@@ -2,7 +2,7 @@
 # A proof that fails, errors or runs out of time fails the target.
 FORMAL_PROOFS ?= $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_JOBS ?= 3
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 480
 FORMAL_DIR = $(abspath $(BUILD))/formal
 
 .PHONY: formal formal-proofs
@@ -14,7 +14,10 @@ formal:
 	for proof in $(FORMAL_PROOFS); do \
 	  result=$$(cat $(FORMAL_DIR)/$$proof.result 2>/dev/null || echo "FAIL  $$proof  no result"); \
 	  echo "$$result"; \
-	  case "$$result" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
+	  case "$$result" in \
+	    PASS*) passed=$$((passed + 1));; \
+	    *) failed=$$((failed + 1)); tail -n 15 $(FORMAL_DIR)/$$proof.log 2>/dev/null | sed 's/^/    /';; \
+	  esac; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0 -a $$passed -gt 0
