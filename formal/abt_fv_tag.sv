@@ -222,4 +222,133 @@ module abt_fv_tag
       end
     end
   end
+
+  // Invariants that make the properties inductive. The queue model keeps its pointers, the
+  // shadow counts the queued entries that use the watched line, and a queued or registered
+  // entry names each line by its own bank and set 0. Every address held in the stage is zero.
+  localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
+
+  logic [       FIFO_DEPTH-1:0]                                   fifo_used;
+  logic [       REFCOUNT_W-1:0]                                   fifo_watch;
+  logic [       ECC_WORD_W-1:0]                                   held_code;
+  logic [          INDEX_W-1:0]                                   watch_index;
+  logic [       REFCOUNT_W-1:0]                                   watch_count;
+  logic [ECC_WORD_W-WORD_W-1:0]                                   watch_check;
+  logic                                                           watch_pinned;
+
+  logic [        TAG_BANKS-1:0][REFCOUNT_W+ECC_WORD_W-WORD_W-1:0] bank_watch_code;
+  logic [        TAG_BANKS-1:0]                                   bank_watch_pinned;
+
+  function automatic logic slots_own_banks(input logic [TAG_BANKS-1:0] line_valid,
+                                           input logic [TAG_BANKS-1:0][SLOT_W-1:0] line_slot);
+    logic good;
+    logic [TAG_BANK_W+TAG_SET_W-1:0] place;
+    good = 1'b1;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      place = {TAG_BANK_W'(bank), SET};
+      if (line_valid[bank] && line_slot[bank][SLOT_W-1-:TAG_BANK_W+TAG_SET_W] != place) begin
+        good = 1'b0;
+      end
+    end
+    return good;
+  endfunction
+
+  // Queued entries that use the watched line
+  always_comb begin
+    fifo_watch = '0;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      fifo_used[entry] = FIFO_PTR_W'(entry - 32'(read_ptr)) < fifo_count;
+      if (fifo_used[entry] && fifo_line_valid[entry][watch_bank]
+          && fifo_line_slot[entry][watch_bank] == watch_slot) begin
+        fifo_watch = fifo_watch + 1'b1;
+      end
+    end
+  end
+
+  abt_secded_enc u_held_enc (
+      .data(WORD_W'(held)),
+      .code(held_code)
+  );
+
+  // Stored count of the watched line
+  assign watch_index = {SET, watch_way};
+
+  for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_watch
+    assign bank_watch_code[bank]   = dut.g_bank[bank].u_bank.count_code_q[watch_index];
+    assign bank_watch_pinned[bank] = dut.g_bank[bank].u_bank.pinned_q[watch_index];
+  end
+
+  assign watch_count  = bank_watch_code[watch_bank][REFCOUNT_W-1:0];
+  assign watch_check  = bank_watch_code[watch_bank][REFCOUNT_W+:ECC_WORD_W-WORD_W];
+  assign watch_pinned = bank_watch_pinned[watch_bank];
+
+  // Address registers are not reset, so these hold in reset as well
+  always_comb begin
+    assert (dut.u_skid.main_data.line_va == '0);
+    assert (dut.u_skid.spare_data.line_va == '0);
+    assert (dut.compare_sub_q.line_va == '0);
+    assert (dut.lookup_sub_q.line_va == '0);
+    assert (dut.compare_set_q == '0);
+    assert (dut.lookup_set_q == '0);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (fifo_count <= FIFO_COUNT_W'(FIFO_DEPTH));
+      assert (write_ptr == FIFO_PTR_W'(read_ptr + fifo_count));
+      assert (shadow == fifo_watch);
+      assert (held <= REFCOUNT_W'(FIFO_DEPTH + 2));
+      for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+        if (fifo_used[entry]) begin
+          assert (slots_own_banks(fifo_line_valid[entry], fifo_line_slot[entry]));
+        end
+      end
+      if (dut.lookup_valid_q) begin
+        assert ((dut.resolved_q & ~dut.lookup_sub_q.line_valid) == '0);
+        assert (!dut.lookup_sub_q.mark.null_pass || dut.resolved_q == '0);
+      end
+      if (entry_out.valid) begin
+        assert (slots_own_banks(entry_out.data.side.line_valid, entry_out.data.side.line_slot));
+      end
+
+      // A clear point is made only while draining, with nothing queued or registered and no
+      // finished sub-pass holding references
+      if (dut.done_q) begin
+        assert (dut.served_q);
+      end
+      if (dut.drain_q) begin
+        assert ((inval_pending && !dut.served_q) || dut.self_q);
+      end
+      if (dut.clear_q) begin
+        assert (dut.drain_q && fifo_empty && !entry_out.valid);
+        if (dut.lookup_valid_q && (dut.lookup_sub_q.line_valid & ~dut.resolved_q) == '0) begin
+          assert (dut.resolved_q == '0);
+        end
+      end
+
+      // Stored count of the watched line is the codeword of its references
+      assert (watch_count == held);
+      assert (watch_check == held_code[ECC_WORD_W-1-:ECC_WORD_W-WORD_W]);
+      assert (!watch_pinned);
+    end
+  end
+
+  // The environment reaches a line reused after its count returned to zero, and a clear
+  // point that takes back references
+  logic watch_was_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_was_held_q <= 1'b0;
+    end else if (held != '0) begin
+      watch_was_held_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (|bank_victim && watch_was_held_q);
+      cover (dut.clear_q && dut.lookup_valid_q && dut.resolved_q != '0);
+    end
+  end
 endmodule

@@ -4,7 +4,9 @@
 module abt_fv_tag_bank
   import abt_pkg::*;
 #(
-    localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W
+    localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W,
+    localparam int unsigned CHECK_W = ECC_WORD_W - WORD_W,
+    localparam int unsigned COUNT_CODE_W = REFCOUNT_W + CHECK_W
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -134,6 +136,27 @@ module abt_fv_tag_bank
       if (lookup_valid && victim_found && (victim_way == watch_way)) begin
         assert (shadow == '0);
       end
+    end
+  end
+
+  // The watched line's stored count is the codeword of the shadow, so it always decodes and
+  // the line is never pinned. This makes the property inductive.
+  logic [  ECC_WORD_W-1:0] shadow_code;
+  logic [     INDEX_W-1:0] watch_index;
+  logic [COUNT_CODE_W-1:0] shadow_stored;
+
+  abt_secded_enc u_shadow_enc (
+      .data(WORD_W'(shadow)),
+      .code(shadow_code)
+  );
+
+  assign watch_index   = {SET, watch_way};
+  assign shadow_stored = {shadow_code[ECC_WORD_W-1-:CHECK_W], shadow};
+
+  always_comb begin
+    if (rst_n) begin
+      assert (dut.count_code_q[watch_index] == shadow_stored);
+      assert (!dut.pinned_q[watch_index]);
     end
   end
 endmodule

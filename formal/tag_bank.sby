@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 8
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc boolector
 
 [script]
 read_slang abt_pkg.sv abt_secded_pkg.sv abt_secded_enc.sv abt_secded_dec.sv abt_tag_bank.sv abt_fv_tag_bank.sv --top abt_fv_tag_bank

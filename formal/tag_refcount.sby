@@ -1,13 +1,26 @@
+[tasks]
+prove : default
+cover
+
 [options]
-mode bmc
-depth 8
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 9
 
 [engines]
-abc bmc3
+smtbmc --nopresat boolector
 
 [script]
 read_slang --no-implicit-memories abt_pkg.sv abt_secded_pkg.sv abt_stream_if.sv abt_line_if.sv abt_ctrl_if.sv abt_secded_enc.sv abt_secded_dec.sv abt_skid.sv abt_tag_bank.sv abt_tag.sv abt_fv_tag.sv --top abt_fv_tag
-prep -top abt_fv_tag
+# The steps of prep without its check pass, which takes a third of the model building time
+hierarchy -top abt_fv_tag
+proc
+opt_expr -keepdc
+opt_clean
+opt -nodffe -nosdff -keepdc
+wreduce -keepdc
+opt_clean
 flatten
 # Start the banks and the sub-pass registers at zero. The banks are reset to zero in
 # the first cycle, and a sub-pass register is read only after the stage has written it.

@@ -2,26 +2,33 @@
 module abt_tag_prop_chk
   import abt_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 clear,
-    input logic [TAG_BANKS-1:0][ TAG_SET_W-1:0] lookup_set,
-    input logic [TAG_BANKS-1:0]                 alloc,
-    input logic [TAG_BANKS-1:0][ TAG_WAY_W-1:0] victim_way,
-    input logic                                 lookup_valid,
-    input logic [TAG_BANKS-1:0]                 resolved,
-    input logic [TAG_BANKS-1:0][ TAG_WAY_W-1:0] resolved_way,
-    input logic                                 out_valid,
-    input logic [TAG_BANKS-1:0]                 out_line_valid,
-    input logic [TAG_BANKS-1:0][    SLOT_W-1:0] out_line_slot,
-    input logic                                 push,
-    input logic [TAG_BANKS-1:0]                 push_line_valid,
-    input logic [TAG_BANKS-1:0][    SLOT_W-1:0] push_line_slot,
-    input logic                                 release_valid,
-    input logic [TAG_BANKS-1:0]                 release_line,
-    input logic [TAG_BANKS-1:0][    SLOT_W-1:0] release_slot,
-    input logic [TAG_BANKS-1:0][REFCOUNT_W-1:0] release_count,
-    input logic [TAG_BANKS-1:0]                 release_count_good
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    clear,
+    input logic                                                    drain,
+    input logic                                                    served,
+    input logic                                                    done,
+    input logic [TAG_BANKS-1:0][        TAG_SET_W-1:0]             lookup_set,
+    input logic [TAG_BANKS-1:0]                                    alloc,
+    input logic [TAG_BANKS-1:0][        TAG_WAY_W-1:0]             victim_way,
+    input logic                                                    lookup_valid,
+    input logic [TAG_BANKS-1:0]                                    resolved,
+    input logic [TAG_BANKS-1:0]                                    lookup_lines,
+    input logic [TAG_BANKS-1:0][        TAG_WAY_W-1:0]             resolved_way,
+    input logic                                                    out_valid,
+    input logic [TAG_BANKS-1:0]                                    out_line_valid,
+    input logic [TAG_BANKS-1:0][           SLOT_W-1:0]             out_line_slot,
+    input logic                                                    push,
+    input logic [TAG_BANKS-1:0]                                    push_line_valid,
+    input logic [TAG_BANKS-1:0][           SLOT_W-1:0]             push_line_slot,
+    input logic                                                    release_valid,
+    input logic [TAG_BANKS-1:0]                                    release_line,
+    input logic [TAG_BANKS-1:0][           SLOT_W-1:0]             release_slot,
+    input logic [TAG_BANKS-1:0][       REFCOUNT_W-1:0]             release_count,
+    input logic [TAG_BANKS-1:0]                                    release_count_good,
+    input logic [TAG_BANKS-1:0][         TAG_WAYS-1:0][WORD_W-1:0] set_count_word,
+    input logic [TAG_BANKS-1:0][         TAG_WAYS-1:0]             set_count_lost,
+    input logic [TAG_BANKS-1:0][TAG_SETS*TAG_WAYS-1:0]             pinned
 );
   // Shadow count per line of the FIFO entries that use it, from FIFO writes and retires
   logic [REFCOUNT_W-1:0] fifo_count[CACHE_LINES];
@@ -67,6 +74,29 @@ module abt_tag_prop_chk
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
     logic [SLOT_W-1:0] victim_slot;
 
+    // Every line of the looked-up set whose count can be read and is not pinned holds
+    // exactly its stored count of references
+    for (genvar way = 0; way < TAG_WAYS; way++) begin : g_way
+      logic [SLOT_W-1:0] slot;
+      logic              readable;
+
+      assign slot = {TAG_BANK_W'(bank), lookup_set[bank], TAG_WAY_W'(way)};
+      assign readable = !set_count_lost[bank][way]
+                        && !pinned[bank][{lookup_set[bank], TAG_WAY_W'(way)}];
+
+      a_count_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          readable |-> (set_count_word[bank][way][REFCOUNT_W-1:0] == held(
+          slot
+      )));
+    end
+
+    // An entry leaving the stage names every line by its own bank
+    a_out_slot_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (out_valid && out_line_valid[bank])
+        |-> (out_line_slot[bank][SLOT_W-1-:TAG_BANK_W] == TAG_BANK_W'(bank)));
+
     assign victim_slot = {TAG_BANK_W'(bank), lookup_set[bank], victim_way[bank]};
     assign release_used[bank] = release_valid && release_line[bank];
 
@@ -99,17 +129,37 @@ module abt_tag_prop_chk
 
   a_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> fifo_idle);
+
+  // A clear point is made while lookups are stopped and the output register is empty, and
+  // the invalidate is answered only after its clear
+  a_clear_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> (drain && !out_valid));
+  a_done_served :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> served);
+
+  // Only lines the sub-pass uses are resolved, and a sub-pass whose lookups are all done
+  // holds none of them at a clear point, because the clear takes its references back
+  a_resolved_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid |-> ((resolved & ~lookup_lines) == '0));
+  a_clear_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (clear && lookup_valid && ((lookup_lines & ~resolved) == '0)) |-> (resolved == '0));
 endmodule
 
 bind abt_tag abt_tag_prop_chk u_prop_chk (
     .clk(clk),
     .rst_n(rst_n),
     .clear(clear_q),
+    .drain(drain_q),
+    .served(served_q),
+    .done(done_q),
     .lookup_set(lookup_set_q),
     .alloc(bank_alloc_write),
     .victim_way(bank_victim_way),
     .lookup_valid(lookup_valid_q),
     .resolved(resolved_q),
+    .lookup_lines(lookup_sub_q.line_valid & {abt_pkg::TAG_BANKS{!lookup_sub_q.mark.null_pass}}),
     .resolved_way(way_q),
     .out_valid(out_valid_q),
     .out_line_valid(out_entry_q.side.line_valid),
@@ -131,5 +181,23 @@ bind abt_tag abt_tag_prop_chk u_prop_chk (
       !g_bank[2].u_bank.count_down_lost && !g_bank[2].u_bank.pinned_q[g_bank[2].u_bank.release_index],
       !g_bank[1].u_bank.count_down_lost && !g_bank[1].u_bank.pinned_q[g_bank[1].u_bank.release_index],
       !g_bank[0].u_bank.count_down_lost && !g_bank[0].u_bank.pinned_q[g_bank[0].u_bank.release_index]
+    }),
+    .set_count_word({
+      g_bank[3].u_bank.set_count_word,
+      g_bank[2].u_bank.set_count_word,
+      g_bank[1].u_bank.set_count_word,
+      g_bank[0].u_bank.set_count_word
+    }),
+    .set_count_lost({
+      g_bank[3].u_bank.set_count_lost,
+      g_bank[2].u_bank.set_count_lost,
+      g_bank[1].u_bank.set_count_lost,
+      g_bank[0].u_bank.set_count_lost
+    }),
+    .pinned({
+      g_bank[3].u_bank.pinned_q,
+      g_bank[2].u_bank.pinned_q,
+      g_bank[1].u_bank.pinned_q,
+      g_bank[0].u_bank.pinned_q
     })
 );
