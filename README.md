@@ -128,39 +128,37 @@ macros, slack in picoseconds, and a positive slack meets 320 MHz.
 
 | Unit | Cells | Area | Macros | Worst slack |
 |---|---|---|---|---|
-| abt_fe | 73,003 | 43,089.6 | 12 | +1,096.2 |
+| abt_fe | 74,964 | 43,298.3 | 12 | +1,105.7 |
 | abt_dsc | 126,561 | 23,763.7 | 4 | +933.2 |
 | abt_cube | 377,429 | 54,410.3 | 25 | +455.0 |
 | abt_lod | 48,193 | 7,179.3 | 0 | +1,362.6 |
-| abt_addr | 211,162 | 25,640.5 | 0 | +1,324.5 |
-| abt_miss | 55,233 | 8,211.2 | 6 | +1,259.2 |
+| abt_addr | 173,217 | 22,809.8 | 0 | +1,259.1 |
+| abt_miss | 55,104 | 8,181.9 | 6 | +1,209.1 |
 | abt_utlb | 23,980 | 3,545.1 | 0 | +1,653.5 |
 | abt_decode | 199,975 | 22,828.2 | 0 | +740.3 |
 | abt_filter | 462,694 | 57,115.9 | 2 | +463.7 |
 | abt_ret | 3,819 | 611.3 | 0 | +1,276.9 |
 | abt_fault | 6,437 | 1,383.9 | 2 | +1,377.5 |
-| abt_regs | 11,127 | 1,332.5 | 0 | +1,059.3 |
+| abt_regs | 11,014 | 1,334.2 | 0 | +1,060.8 |
 | abt_tag | 175,524 | 23,356.2 | 0 | +498.2 |
 | abt_fpfifo | 16,198 | 16,556.4 | 52 | +1,242.6 |
 | abt_data | 78,828 | 22,931.2 | 48 | +1,011.7 |
 | abt_tmu (whole block) | not finished | | | |
 
-The unit runs were made while the RTL was being finished, each on the unit as
-it stood then. The front end and register rows predate the last two changes
-to the texel invalidate (two gates fewer in the issue enable, then the go
-pulse and two register flops removed), the miss row predates a split of its
-update logic into its own module that moved no gate and one more term in the
-refetch's AR request, and the cube, LOD and addressing rows were run with
-different ABC scripts (`syn/README.rst` says which). The tag stage, FIFO and
-data store were run with the flow's hierarchical synthesis
-(`SYNTH_HIERARCHICAL=1`), which maps each kept module on its own. Flat, the tag
-stage did not finish ABC in 45 minutes. No unit that finished has a failing path, so no
-timing exception is written and no stage was added for timing. The filter before its rebuild did not
-finish `make synth` (ABC stopped after 27 minutes at 14 GB), so its size before
-and after is compared in Yosys word-level cells (`read_slang`, `proc`,
-`flatten`, `opt -fast`, `wreduce`, `alumacc`, `stat` on `abt_filter_flat`):
-95,446 cells with 2,338 adders and 440 multipliers before, 10,885 cells with
-588 adders and 276 multipliers after.
+The front end, cube, LOD, addressing, miss and register rows come from one set
+of runs of the committed configuration on the same sources, which maps each
+unit flat with the flow's speed ABC script and without resource sharing. The
+other rows were run earlier, while the RTL was being finished, each on the unit
+as it stood then. The tag stage, FIFO and data store were run with the flow's
+hierarchical synthesis (`SYNTH_HIERARCHICAL=1`), which maps each kept module on
+its own. Flat, the tag stage did not finish ABC in 45 minutes. No unit that
+finished has a failing path, so no timing exception is written and no stage was
+added for timing. The filter before its rebuild did not finish `make synth`
+(ABC stopped after 27 minutes at 14 GB), so its size before and after is
+compared in Yosys word-level cells (`read_slang`, `proc`, `flatten`,
+`opt -fast`, `wreduce`, `alumacc`, `stat` on `abt_filter_flat`): 95,446 cells
+with 2,338 adders and 440 multipliers before, 10,885 cells with 588 adders and
+276 multipliers after.
 
 ## Known issues
 
