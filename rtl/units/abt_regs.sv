@@ -218,7 +218,8 @@ module abt_regs
   assign faultq.cmd_park_slot = pwdata[PARK_SLOT_W-1:0];
 
   // Error counters saturate, performance counters wrap; a write clears the
-  // counter and the events of the same cycle are counted from zero
+  // counter and the events of the same cycle are counted from zero, except that
+  // PERF_CYCLES reads zero after its write
   logic [ ERR_COUNTERS-1:0][           31:0] counter;
   logic [PERF_COUNTERS-1:0][           31:0] perf;
   logic                                      counter_changed;
@@ -266,7 +267,7 @@ module abt_regs
     end else begin
       for (int index = 0; index < PERF_COUNTERS; index++) begin
         if (write_perf[index]) begin
-          perf[index] <= '0;
+          perf[index] <= (index == PERF_CYCLES) ? '0 : 32'(perf_sum[index]);
         end else begin
           perf[index] <= perf[index] + 32'(perf_sum[index]);
         end
@@ -328,7 +329,8 @@ module abt_regs
     read_data = '0;
     mapped = 1'b1;
     if (address >= REG_PARK_BASE && address < PARK_END) begin
-      // Park slot k: info, address low, address high, then a hole
+      // Park slot k: info, address low, address high, then a hole. The fields of a free
+      // slot are not reset, so they read zero.
       case (address[3:2])
         2'd0: begin
           read_data[4:0] = faultq.park_warp_slot[address[7:4]];
@@ -340,6 +342,9 @@ module abt_regs
         2'd2: read_data[VA_W-33:0] = faultq.park_va[address[7:4]][VA_W-1:32];
         default: mapped = 1'b0;
       endcase
+      if (!faultq.park_valid[address[7:4]]) begin
+        read_data = '0;
+      end
     end else if (address >= REG_COUNTER_BASE && address < COUNTER_END) begin
       read_data = counter[address[5:2]];
     end else if (address >= REG_PERF_BASE && address < PERF_END) begin

@@ -300,10 +300,12 @@ async def park_view_and_commands(dut):
     dut.fq_park_va.value = sum(value << (48 * index) for index, value in enumerate(vas))
     assert await apb.read(PARK_VALID) == valid
     for index in range(16):
-        info = slots[index] | (ids[index] << 5) | (beats[index] << 11) | (((valid >> index) & 1) << 31)
-        assert await apb.read(PARK_BASE + 16 * index) == info
-        assert await apb.read(PARK_BASE + 16 * index + 4) == vas[index] & MASK32
-        assert await apb.read(PARK_BASE + 16 * index + 8) == vas[index] >> 32
+        # a slot that holds no warp reads zero in all three words
+        held = (valid >> index) & 1
+        info = slots[index] | (ids[index] << 5) | (beats[index] << 11) | (1 << 31)
+        assert await apb.read(PARK_BASE + 16 * index) == (info if held else 0)
+        assert await apb.read(PARK_BASE + 16 * index + 4) == (vas[index] & MASK32 if held else 0)
+        assert await apb.read(PARK_BASE + 16 * index + 8) == (vas[index] >> 32 if held else 0)
 
     seen = []
 
@@ -416,3 +418,36 @@ async def counters_add_events_of_one_cycle(dut):
         value |= events({2: unit + 1}, unit=unit, per_unit=PERF_COUNTERS)
     await pulse(dut, dut.perf_event, value)
     assert await apb.read(PERF_BASE + 8) == 6
+
+
+async def write_in_event_cycle(dut, address, port, value):
+    """One APB write whose access phase meets the given event counts on port."""
+    await FallingEdge(dut.clk)
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = address
+    dut.pwdata.value = 0
+    await FallingEdge(dut.clk)
+    dut.penable.value = 1
+    port.value = value
+    await FallingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    port.value = 0
+
+
+@cocotb.test()
+async def counter_clear_meets_event(dut):
+    """A counter cleared in the cycle of its events reads their number, for error and performance counters."""
+    apb = await setup(dut)
+    for _ in range(3):
+        await pulse(dut, dut.err_event, event_bits(1 << 4))
+        await pulse(dut, dut.perf_event, event_bits(0b11110, PERF_COUNTERS))
+    await write_in_event_cycle(dut, COUNTER_BASE + 4 * 4, dut.err_event, events({4: 2}))
+    assert await apb.read(COUNTER_BASE + 4 * 4) == 2, "error counter written in an event cycle"
+    for index in range(1, PERF_COUNTERS):
+        await write_in_event_cycle(dut, PERF_BASE + 4 * index, dut.perf_event,
+                                   events({index: index}, per_unit=PERF_COUNTERS))
+        assert await apb.read(PERF_BASE + 4 * index) == index, f"performance counter {index} written in an event cycle"
