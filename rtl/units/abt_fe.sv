@@ -136,6 +136,7 @@ module abt_fe
   logic                   stage_valid;
   logic                   ram_blocked_valid;
   logic                   ram_blocked_bank;
+  logic                   fault_room;
 
   for (genvar slot = 0; slot < WARP_SLOTS; slot++) begin : g_pick
     assign eligible[slot] = slot_valid[slot] && !hold[slot] && (pointer[slot] < accepted[slot])
@@ -156,7 +157,8 @@ module abt_fe
   assign pick_beat = pointer[pick_slot][BEAT_W-1:0];
   assign bank_blocked = ram_blocked_valid && (ram_blocked_bank == pick_beat[0]);
   assign issue_enable = ctrl.cfg.enable && !ctrl.desc_inval_pending
-                        && (({1'b0, out_count} + (OUT_COUNT_W+1)'(stage_valid)) < (OUT_COUNT_W+1)'(OUT_DEPTH));
+                        && (({1'b0, out_count} + (OUT_COUNT_W+1)'(stage_valid)) < (OUT_COUNT_W+1)'(OUT_DEPTH))
+                        && fault_room;
   assign issue = issue_enable && pick_any && !bank_blocked;
 
   // Slot state
@@ -260,14 +262,19 @@ module abt_fe
   assign prefetch.desc_index = prefetch_desc_index;
   assign prefetch.samp_index = prefetch_samp_index;
 
-  // Request credits
+  // Request credits. A retiring slot returns its credit in the next cycle
+  // unless reset credits are still queued, which it then joins.
+  logic credit_send;
+
+  assign credit_send = (credit_pending != '0) || retire;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_pending <= CREDIT_W'(WARP_SLOTS);
       req_credit <= 1'b0;
     end else begin
-      req_credit <= (credit_pending != '0);
-      credit_pending <= credit_pending + CREDIT_W'(retire) - CREDIT_W'(credit_pending != '0);
+      req_credit <= credit_send;
+      credit_pending <= credit_pending + CREDIT_W'(retire) - CREDIT_W'(credit_send);
     end
   end
 
@@ -372,11 +379,15 @@ module abt_fe
       .count(out_count)
   );
 
-  // Fault records of the request RAM; a record that finds the FIFO full is
-  // dropped because records are advisory and the result still says DATA_ERROR
+  // Fault records of the request RAM. The fault manager can hold its port off for
+  // as long as translation faults keep coming, so issue also reserves room for a
+  // record, and no record is ever dropped.
   fault_rec_t                     data_record;
   logic                           fault_in_ready;
   logic       [FAULT_COUNT_W-1:0] fault_count;
+
+  assign fault_room = (({1'b0, fault_count} + (FAULT_COUNT_W+1)'(stage_valid))
+                       < (FAULT_COUNT_W+1)'(FAULT_DEPTH));
 
   always_comb begin
     data_record = '0;

@@ -571,3 +571,32 @@ async def prefetch_hints(dut):
     env.beats.extend(tail)
     await env.tick(BEATS + 4)
     assert len(env.prefetches) == 4, "a cancelled warp's later beats must not prefetch"
+
+
+@cocotb.test()
+async def request_ram_errors_wait_for_records(dut):
+    """Three beats read with double-bit errors while the fault port is held off: each beat still gets
+    its FAULT_DATA record, because no record may be lost while the fault queue has room."""
+    env = FeEnv(dut, seed=12)
+    await env.reset()
+    await env.tick(40)
+    beats = env.send_warp(4, masks=[0xF] * BEATS)
+    await env.tick(12)
+    # Beats 0, 2 and 4 of slot 0 are words 0, 1 and 2 of bank 0
+    for index in range(3):
+        word = dut.u_fe.u_reqram.g_bank[0].u_ram.mem[index]
+        word.value = int(word.value) ^ 0x11
+    dut.fe_fault_ready.value = 0
+    dut.fe_enable.value = 1
+    for _ in range(100):
+        await env.tick()
+    # The port opens at a falling edge, so the record shown now moves at the coming edge
+    dut.fe_fault_ready.value = 1
+    if int(dut.fe_fault_valid.value):
+        env.faults.append(int(dut.fe_fault_kind.value))
+    await env.wait_issued(BEATS)
+    await env.tick(10)
+    bad = [quad for quad in env.issued if quad["status"] == STATUS_DATA_ERROR]
+    assert [quad["beat"] for quad in bad] == [0, 2, 4], bad
+    assert env.dbe_events == 3
+    assert env.faults == [FAULT_DATA] * 3, f"records {env.faults} for three DATA_ERROR beats"
