@@ -75,6 +75,10 @@ module abt_dsc_meta
 
   localparam int unsigned ECC_DATA_W = 64;
   localparam int unsigned COUNT_SUM_W = $clog2(2 * DSC_ENTRIES + 1);
+  localparam int unsigned BACKLOG_W = COUNT_SUM_W + 2;
+  // The cache adds up to four DESC_PARITY events of its own in the same cycle
+  localparam logic [BACKLOG_W-1:0] PARITY_SENT_MAX = BACKLOG_W'((1 << EVENT_W) - 5);
+  localparam logic [BACKLOG_W-1:0] META_SENT_MAX = BACKLOG_W'((1 << EVENT_W) - 1);
 
   // Storage
   logic [DESC_INDEX_W-1:0] desc_tag_q[DSC_ENTRIES];
@@ -185,8 +189,18 @@ module abt_dsc_meta
     return COUNT_SUM_W'(sum32[0]) + COUNT_SUM_W'(sum32[1]);
   endfunction
 
-  function automatic logic [EVENT_W-1:0] saturate(input logic [COUNT_SUM_W-1:0] count);
-    return (count > COUNT_SUM_W'({EVENT_W{1'b1}})) ? '1 : EVENT_W'(count);
+  // Counts above one cycle's event field are sent over the following cycles
+  function automatic logic [BACKLOG_W-1:0] limit(input logic [BACKLOG_W-1:0] count,
+                                                 input logic [BACKLOG_W-1:0] most);
+    return (count > most) ? most : count;
+  endfunction
+
+  // The backlog stops at its top instead of wrapping
+  function automatic logic [BACKLOG_W-1:0] add_held(input logic [BACKLOG_W-1:0] backlog,
+                                                    input logic [COUNT_SUM_W-1:0] count);
+    logic [BACKLOG_W:0] total;
+    total = (BACKLOG_W + 1)'(backlog) + (BACKLOG_W + 1)'(count);
+    return total[BACKLOG_W] ? '1 : total[BACKLOG_W-1:0];
   endfunction
 
   // Parity and compares. A bad entry neither hits nor is waited for, and an
@@ -472,17 +486,33 @@ module abt_dsc_meta
     end
   end
 
+  logic [BACKLOG_W-1:0] parity_backlog_q;
+  logic [BACKLOG_W-1:0] meta_backlog_q;
+  logic [BACKLOG_W-1:0] parity_total;
+  logic [BACKLOG_W-1:0] meta_total;
+  logic [BACKLOG_W-1:0] parity_sent;
+  logic [BACKLOG_W-1:0] meta_sent;
+
+  assign parity_total = add_held(parity_backlog_q, ones(desc_bad) + ones(samp_bad));
+  assign meta_total = add_held(meta_backlog_q, ones(desc_newly_lost) + ones(samp_newly_lost));
+  assign parity_sent = limit(parity_total, PARITY_SENT_MAX);
+  assign meta_sent = limit(meta_total, META_SENT_MAX);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc_lost <= '0;
       samp_lost <= '0;
       parity_events <= '0;
       meta_events <= '0;
+      parity_backlog_q <= '0;
+      meta_backlog_q <= '0;
     end else begin
       desc_lost <= idle ? '0 : (desc_lost | desc_unreadable);
       samp_lost <= idle ? '0 : (samp_lost | samp_unreadable);
-      parity_events <= saturate(ones(desc_bad) + ones(samp_bad));
-      meta_events <= saturate(ones(desc_newly_lost) + ones(samp_newly_lost));
+      parity_events <= EVENT_W'(parity_sent);
+      meta_events <= EVENT_W'(meta_sent);
+      parity_backlog_q <= parity_total - parity_sent;
+      meta_backlog_q <= meta_total - meta_sent;
     end
   end
 

@@ -677,3 +677,50 @@ async def pin_errors(dut):
     await run(dut, 133, 800, 120, 100, (120, 100), 40, stats=stats, meta_flips="pin", hints=6)
     assert stats["double_flips"] > 2, stats
     assert stats["meta_events"] == stats["double_flips"], stats
+
+
+@cocotb.test()
+async def many_metadata_errors_in_one_cycle(dut):
+    """Every bad tag entry and every newly unreadable pin count of one cycle is counted, even past what one
+    cycle's event field holds: 70 tag parity errors count DESC_PARITY 70 times and 40 double errors in pin
+    words count META_ERROR 40 times."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for name in ("in_valid", "out_ready", "ar_ready", "r_valid", "unpin_valid", "desc_inval_go", "fault_ready",
+                 "border_error_valid", "border_error_record", "pf_valid"):
+        getattr(dut, name).value = 0
+    dut.desc_base.value = DESC_BASE
+    dut.samp_base.value = SAMP_BASE
+    dut.desc_count.value = 64
+    dut.samp_count.value = 64
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    totals = {CNT_DESC_PARITY: 0, CNT_META_ERROR: 0}
+
+    async def count_events(cycles):
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            word = int(dut.err_event.value)
+            for counter in totals:
+                totals[counter] += event_count(word, counter)
+
+    # Parity bits of 40 descriptor and 30 sampler entries flip in one cycle
+    await Timer(1, unit="ns")
+    meta = dut.u_dsc.u_meta
+    meta.desc_parity_q.value = int(meta.desc_parity_q.value) ^ ((1 << 40) - 1)
+    meta.samp_parity_q.value = int(meta.samp_parity_q.value) ^ ((1 << 30) - 1)
+    await count_events(20)
+    assert totals[CNT_DESC_PARITY] == 70, f"DESC_PARITY counted {totals[CNT_DESC_PARITY]} of 70 bad entries"
+
+    # Two check bits of 40 pin words flip in one cycle; the cache holds no pin, so every word is then zeroed
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    for entry in range(40):
+        word = int(meta.desc_pin_q[entry].value)
+        meta.desc_pin_q[entry].value = word ^ (0b11 << 9)
+    await count_events(20)
+    assert totals[CNT_META_ERROR] == 40, f"META_ERROR counted {totals[CNT_META_ERROR]} of 40 unreadable counts"
