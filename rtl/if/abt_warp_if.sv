@@ -13,6 +13,9 @@ interface abt_warp_if
   quad_tag_t                   done_tag;
   logic                        done_dropped;
 
+  // RET to FAULT: the result beat sent was DESC_ERROR, for its error counter
+  logic                        done_desc_error;
+
   // RET to FAULT: first faulted beat of a warp, answered in the same cycle
   logic                        fault_valid;
   quad_id_t                    fault_id;
@@ -52,6 +55,7 @@ interface abt_warp_if
       output done_valid,
       output done_tag,
       output done_dropped,
+      output done_desc_error,
       output fault_valid,
       output fault_id,
       output fault_va,
@@ -60,6 +64,7 @@ interface abt_warp_if
       input parked
   );
   modport fault(
+      input done_desc_error,
       input fault_valid,
       input fault_id,
       input fault_va,
@@ -78,6 +83,7 @@ interface abt_warp_if
       input done_valid,
       input done_tag,
       input done_dropped,
+      input done_desc_error,
       input fault_valid,
       input fault_id,
       input fault_va,

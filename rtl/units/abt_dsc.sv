@@ -523,7 +523,6 @@ module abt_dsc
   // Events; every bad payload word counts, and so does every bad tag entry
   always_comb begin
     err_event = '0;
-    err_event[CNT_DESC_ERROR] = EVENT_W'(fault_push);
     err_event[CNT_DESC_PARITY] = meta_parity_events + EVENT_W'(side.border_error_valid)
         + (parity_bad ? EVENT_W'(desc_word_bad) + EVENT_W'(level_word_bad) + EVENT_W'(samp_word_bad) : '0);
     err_event[CNT_BUS_ERROR] = EVENT_W'(bus_error);

@@ -259,14 +259,23 @@ module abt_fault
   assign faultq.count = count;
   assign faultq.overflow = overflow;
 
-  // Events
+  // Events. DESC_ERROR counts result beats sent, so a beat dropped behind a park
+  // is not counted. Its flag is a flop in RET set with res_valid, and it goes to
+  // the counter unregistered, so the count lands in the cycle of the beat.
+  logic overflow_event_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_event <= '0;
+      overflow_event_q <= 1'b0;
     end else begin
-      err_event <= '0;
-      err_event[CNT_FAULTQ_OVERFLOW] <= EVENT_W'(record_drop);
+      overflow_event_q <= record_drop;
     end
+  end
+
+  always_comb begin
+    err_event = '0;
+    err_event[CNT_FAULTQ_OVERFLOW] = EVENT_W'(overflow_event_q);
+    err_event[CNT_DESC_ERROR] = EVENT_W'(warp.done_desc_error);
   end
 
 endmodule

@@ -111,6 +111,7 @@ module abt_ret
       warp.done_valid <= 1'b0;
       warp.done_tag <= '0;
       warp.done_dropped <= 1'b0;
+      warp.done_desc_error <= 1'b0;
     end else begin
       res_valid <= send;
       res_warp_id <= send ? head.id.warp_id : '0;
@@ -121,6 +122,7 @@ module abt_ret
       warp.done_valid <= head_take;
       warp.done_tag <= head.id.tag;
       warp.done_dropped <= drop;
+      warp.done_desc_error <= send && (send_status == STATUS_DESC_ERROR);
     end
   end
 
