@@ -5,7 +5,8 @@
 // of a pass are gathered into one pass for decode.
 // A double-bit error or a bad line state rewinds the FIFO to the failing entry
 // and refetches the line, and the third failure of one entry, or an unreadable
-// FIFO payload, ends its quad with a single DATA_ERROR pass. A line whose tag
+// FIFO payload, ends its quad with a single pass. That pass says DATA_ERROR
+// unless a line of the quad has a translation fault or bus error. A line whose tag
 // has bad parity never lends its VA to a refetch or a fault record, and an ERROR
 // line that would need it for its fault is refetched instead.
 module abt_data
@@ -121,6 +122,20 @@ module abt_data
   logic                                             pass_data;
   logic                                             data_record;
   logic       [           VA_W-1:0]                 data_record_va;
+
+  // A quad whose data was lost still takes a translation fault or bus error from its lines
+  logic                                             entry_xlate;
+  logic       [           VA_W-1:0]                 entry_xlate_va;
+  logic                                             entry_bus;
+  logic                                             lost_xlate_q;
+  logic       [           VA_W-1:0]                 lost_xlate_va_q;
+  logic                                             lost_bus_q;
+  logic       [           VA_W-1:0]                 lost_record_va_q;
+  logic                                             lost_xlate;
+  logic       [           VA_W-1:0]                 lost_xlate_va;
+  logic                                             lost_bus;
+  logic                                             lost_record;
+  logic       [           VA_W-1:0]                 lost_record_va;
 
   // Pass assembly
   pass_raw_t                                        pass_q;
@@ -301,8 +316,8 @@ module abt_data
 
     need_out = (action == ACT_PASS) ? check_q.entry.side.mark.last_sub
                                     : (action != ACT_REFETCH && end_of_quad);
-    need_fault = action == ACT_FIFO_ERROR || action == ACT_DATA_ERROR
-                 || (action == ACT_PASS && end_of_quad && data_record);
+    need_fault = (action == ACT_PASS) ? (end_of_quad && data_record)
+                                      : (action != ACT_REFETCH && end_of_quad && lost_record);
   end
 
   assign out_free = !out_valid_q || pass_out.ready;
@@ -520,6 +535,84 @@ module abt_data
     end
   end
 
+  // Lost quad. Passes already sent carry their own status, and the filter merges them. The lines
+  // of the sub-passes before the failing one in its pass, of the failing one and of every entry
+  // skipped after it decide the status of the single pass that ends the quad, and its DATA record
+  // is made at the end of the quad, only when no translation fault or bus error decides.
+  always_comb begin
+    logic [TAG_BANKS-1:0][RANK_W-1:0] entry_rank;
+    logic [   RANK_W-1:0]             entry_xlate_rank;
+
+    // Texel order as in the pass assembly, line order when the payload is lost
+    for (int index = 0; index < TAG_BANKS; index++) begin
+      entry_rank[index] = RANK_UNUSED;
+      for (int texel = TEXELS_PER_PASS - 1; texel >= 0; texel--) begin
+        if (!check_q.payload_bad && check_q.entry.payload.texel[texel].valid
+            && !check_q.entry.payload.texel[texel].border
+            && !check_q.entry.payload.texel[texel].corner
+            && check_q.entry.payload.texel[texel].line == TAG_BANK_W'(index)) begin
+          entry_rank[index] = RANK_W'(texel);
+        end
+      end
+    end
+
+    entry_xlate = 1'b0;
+    entry_xlate_va = '0;
+    entry_xlate_rank = RANK_NONE;
+    entry_bus = 1'b0;
+    for (int index = 0; index < TAG_BANKS; index++) begin
+      if (check_q.line_error[index] && check_q.line_xlate[index]) begin
+        entry_xlate = 1'b1;
+        if (entry_rank[index] < entry_xlate_rank) begin
+          entry_xlate_rank = entry_rank[index];
+          entry_xlate_va   = {check_q.line_va[index], LINE_OFS_W'(0)};
+        end
+      end
+      if (check_q.line_error[index] && !check_q.line_xlate[index]
+          && !check_q.line_data_error[index]) begin
+        entry_bus = 1'b1;
+      end
+    end
+
+    if (quad_error_q) begin
+      lost_xlate = lost_xlate_q || entry_xlate;
+      lost_xlate_va = lost_xlate_q ? lost_xlate_va_q : entry_xlate_va;
+      lost_bus = lost_bus_q || entry_bus;
+      lost_record_va = lost_record_va_q;
+    end else begin
+      // The failing entry, after the earlier sub-passes of its pass
+      if (!check_q.entry.side.mark.first_sub && pass_q.xlate_fault) begin
+        lost_xlate = 1'b1;
+        lost_xlate_va = pass_q.fault_va;
+      end else begin
+        lost_xlate = entry_xlate;
+        lost_xlate_va = entry_xlate_va;
+      end
+      lost_bus = entry_bus
+                 || (!check_q.entry.side.mark.first_sub && pass_q.info.status == STATUS_BUS_ERROR);
+      lost_record_va = (action == ACT_DATA_ERROR && !check_q.line_tag_bad[fail_line])
+                       ? {check_q.line_va[fail_line], LINE_OFS_W'(0)} : '0;
+    end
+    lost_record = !lost_xlate && !lost_bus && !quad_other_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_xlate_q <= 1'b0;
+      lost_bus_q   <= 1'b0;
+    end else if (check_retire && action != ACT_PASS) begin
+      lost_xlate_q <= lost_xlate && !end_of_quad;
+      lost_bus_q   <= lost_bus && !end_of_quad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_retire && action != ACT_PASS) begin
+      lost_xlate_va_q  <= lost_xlate_va;
+      lost_record_va_q <= lost_record_va;
+    end
+  end
+
   // The single result of a quad whose data was lost
   always_comb begin
     error_pass = '0;
@@ -530,7 +623,10 @@ module abt_data
     error_pass.info.id = check_q.entry.side.id;
     error_pass.info.desc_entry = check_q.entry.side.desc_entry;
     error_pass.info.samp_entry = check_q.entry.side.samp_entry;
-    error_pass.info.status = STATUS_DATA_ERROR;
+    error_pass.info.status = lost_xlate ? STATUS_XLATE_FAULT
+                                        : (lost_bus ? STATUS_BUS_ERROR : STATUS_DATA_ERROR);
+    error_pass.xlate_fault = lost_xlate;
+    error_pass.fault_va = lost_xlate ? lost_xlate_va : '0;
   end
 
   always_ff @(posedge clk) begin
@@ -558,11 +654,7 @@ module abt_data
     fault_next.kind = FAULT_DATA;
     fault_next.id = check_q.entry.side.id;
     fault_next.status = STATUS_DATA_ERROR;
-    if (action == ACT_DATA_ERROR && !check_q.line_tag_bad[fail_line]) begin
-      fault_next.address = {check_q.line_va[fail_line], LINE_OFS_W'(0)};
-    end else if (action == ACT_PASS) begin
-      fault_next.address = data_record_va;
-    end
+    fault_next.address = (action == ACT_PASS) ? data_record_va : lost_record_va;
   end
 
   always_ff @(posedge clk) begin

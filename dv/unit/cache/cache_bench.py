@@ -300,8 +300,12 @@ class CacheBench:
             out.append(self.add_pass(quad, sub_lines, index == len(passes) - 1, info))
         return quad, out
 
-    def expect_error_quad(self, quad_subs):
-        """Replace the quad's expected passes from the failing one on by one DATA_ERROR."""
+    def expect_error_quad(self, quad_subs, status=ct.STATUS_DATA_ERROR, xlate_va=None):
+        """Replace the quad's expected passes from the failing one on by one pass without data.
+
+        Its status is DATA_ERROR unless a line of those passes has a translation fault (give
+        status and the first faulting line's xlate_va) or a bus error (give status).
+        """
         first = quad_subs[0][0]
         quad = first["info"]["id"]
         kept = deque()
@@ -311,7 +315,7 @@ class CacheBench:
             if kind == "pass" and subs[0]["info"]["id"] == quad and any(
                     subs is item for item in quad_subs):
                 if not replaced:
-                    kept.append(("error", subs[-1]))
+                    kept.append(("error", (subs[-1], status, xlate_va)))
                     replaced = True
                 continue
             kept.append((kind, subs))
@@ -377,15 +381,19 @@ class CacheBench:
             return
         kind, subs = self.expected.popleft()
         if kind == "error":
+            last, status, xlate_va = subs
             want = ct.blank(ct.PASS_RAW)
             want["mark"] = {"first_sub": 1, "last_sub": 1, "last_pass": 1, "null_pass": 1}
-            want["info"]["id"] = subs["info"]["id"]
-            want["info"]["desc_entry"] = subs["info"]["desc_entry"]
-            want["info"]["samp_entry"] = subs["info"]["samp_entry"]
-            want["info"]["status"] = ct.STATUS_DATA_ERROR
+            want["info"]["id"] = last["info"]["id"]
+            want["info"]["desc_entry"] = last["info"]["desc_entry"]
+            want["info"]["samp_entry"] = last["info"]["samp_entry"]
+            want["info"]["status"] = status
+            want["xlate_fault"] = int(xlate_va is not None)
             for field in ("mark", "info", "xlate_fault", "texel"):
                 if got[field] != want[field]:
                     self.mismatches.append(("error pass " + field, got[field], want[field]))
+            if xlate_va is not None and got["fault_va"] != xlate_va << 7:
+                self.mismatches.append(("error pass fault_va", hex(got["fault_va"]), hex(xlate_va << 7)))
             return
         want, check_raw = self.expected_pass(subs)
         for field in ("mark", "info", "xlate_fault", "texel"):

@@ -864,3 +864,32 @@ async def invalidate_with_full_fifo(dut):
     finish(bench)
     # Both lines are allocated again after the clear
     assert bench.inval_done == 1 and len(bench.miss.allocs) == 4
+
+
+@cocotb.test()
+async def fifo_payload_error_with_line_errors(dut):
+    """A quad whose FIFO payload is lost still takes its status from its lines: a translation fault
+    outranks the data error and names its line, a bus error outranks it too, and neither quad makes a
+    FAULT_DATA record."""
+    bench = await start(dut, 71)
+    good, xlate, bus = 0x5100, 0x6201, 0x7302
+    bench.miss.xlate_vas = {xlate}
+    bench.miss.bus_vas = {bus}
+    bench.pass_rate = 0.0
+    for _ in range(10):
+        bench.add_quad([[{0: good}]])
+    _, faulted = bench.add_quad([[{0: good, 1: xlate}]])
+    _, failed = bench.add_quad([[{2: bus, 0: good}]])
+    bench.add_quad([[{0: good}]])
+    await bench.run(cycles=200)
+    assert bench.sent == 13
+    # Entries 10 and 11 lose their payloads
+    bench.flip_fifo_payload(10, [1, 2])
+    bench.flip_fifo_payload(11, [100, 101])
+    bench.expect_error_quad(faulted, status=ct.STATUS_XLATE_FAULT, xlate_va=xlate)
+    bench.expect_error_quad(failed, status=ct.STATUS_BUS_ERROR)
+    bench.pass_rate = 1.0
+    await bench.run()
+    finish(bench)
+    assert bench.errors[ct.CNT_FIFO_DBE] == 2
+    assert not bench.faults, bench.faults
