@@ -481,7 +481,7 @@ Reserved fields read zero. A register write takes effect in the cycle after the
 access phase.
 
 Access types are RO (read only), RW (read and write), WO (write only, reads
-zero), W1S (write 1 to start, reads 1 while busy), W1C (write 1 to clear) and
+zero), W1S (write 1 to start, reads 1 while busy), W1C (write 1 to clear, reads zero) and
 WC (any write clears the whole register).
 
 .. list-table:: Register map
@@ -776,7 +776,9 @@ not when the result is sent:
   in texel order. The beats of a cancelled warp that return
   XLATE_FAULT make no record, because their fault was recorded when the warp
   was parked. Beats of a parked warp that were already in flight are dropped
-  and make no record.
+  and make no FAULT_XLATE record. A record that the descriptor cache made for
+  such a beat before it was dropped stays in the queue, and the beat makes its
+  records again when it is replayed.
 * An uncorrectable error makes one FAULT_DATA record for the quad that returns
   DATA_ERROR, with the quad's identity.
 
@@ -790,8 +792,9 @@ Park slots
 
 PARK_VALID and the PARK_INFO registers show the parked warps. WARP_SLOT is the
 warp slot, WARP_ID the shader warp id, RESUME_BEAT the beat that faulted, and
-the address registers hold the line VA that faulted. A park slot is freed when
-the command written to it has been carried out.
+the address registers hold the line VA that faulted. The registers of a park
+slot that holds no warp read zero. A park slot is freed when the command
+written to it has been carried out.
 
 Writing PARK_CMD with COMMAND REPLAY (1) or CANCEL (2) hands the parked warp in
 SLOT back to the front end. A command to a slot that holds no warp, a COMMAND
@@ -1910,8 +1913,8 @@ fault queue.
    * - third failed read of one footprint FIFO entry (double-bit error or bad
        state after two refetches)
      - entry retired, line left as it is
-     - DATA_ERROR
-     - DATA (line VA)
+     - DATA_ERROR, unless another line of the quad decides first
+     - DATA (line VA), only with DATA_ERROR
      - DATA_DBE or STATE_PARITY
    * - tag, valid or state parity error at lookup
      - forced miss in another way, the bad way becomes INVALID when its count
@@ -1948,8 +1951,8 @@ fault queue.
    * - double-bit error in a footprint FIFO payload
      - lines released through the side array, error held to the end of the
        quad
-     - DATA_ERROR
-     - DATA (address 0)
+     - DATA_ERROR, unless another line of the quad decides first
+     - DATA (address 0), only with DATA_ERROR
      - FIFO_DBE
    * - double-bit error in one copy of a side-array word
      - the other copy is used
@@ -2044,9 +2047,12 @@ word carries the line slots, the quad tag and the end-of-pass and end-of-quad
 marks, and is stored in two copies, each with SECDED. A double-bit error in the
 payload releases the entry's lines through the side word and marks the quad.
 The error is held until the entry with the quad's end-of-quad mark, and then
-exactly one DATA_ERROR result is sent for the quad. A double-bit error in one
-copy of a side word is repaired from the other copy, so the quad is not
-affected. Both copies failing at once is outside the fault model of this
+exactly one result is sent for the quad. It is DATA_ERROR with a FAULT_DATA
+record, unless a line of the quad has a translation fault or a bus error, which
+then decides the status as under Results and status, and no FAULT_DATA record
+is made. The same holds for the third failed read of an entry. A double-bit
+error in one copy of a side word is repaired from the other copy, so the quad
+is not affected. Both copies failing at once is outside the fault model of this
 release.
 
 Descriptor cache metadata
