@@ -1,7 +1,7 @@
 """pyuvm agents around the pin-level models of the shader, L2, MMU and APB ports."""
 from dataclasses import dataclass
 
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
 from pyuvm import ConfigDB, uvm_agent, uvm_analysis_port, uvm_component, uvm_driver, uvm_monitor, uvm_sequencer
 from pyuvm import uvm_sequence_item, uvm_subscriber
@@ -174,23 +174,35 @@ class MmuResponder(uvm_component):
 
 
 class ApbMonitor(uvm_monitor):
-    """Publishes every completed APB transfer, whoever drove it."""
+    """Publishes every completed APB transfer, whoever drove it.
+
+    A transfer is taken at the falling edge of its last access cycle, where the
+    master samples PREADY and PRDATA too. The slave changes its outputs only after
+    a rising edge and every master drives after one, so these are the values that
+    the next rising edge completes. The master hands its data back at that falling
+    edge, and this coroutine waited on the edge before the master did, so the
+    transfer is published before a test can see the data, even as its last act.
+    """
 
     def build_phase(self):
         self.dut = dut_of(self)
         self.clock = clock_of(self)
         self.ap = uvm_analysis_port("ap", self)
+        self.transfers = []
 
     async def run_phase(self):
         dut = self.dut
         while True:
-            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
             if dut.rst_n.value != 1:
                 continue
             if dut.psel.value == 1 and dut.penable.value == 1 and dut.pready.value == 1:
                 write = dut.pwrite.value == 1
                 data = int(dut.pwdata.value) if write else int(dut.prdata.value)
-                self.ap.write(ApbTransfer(int(dut.paddr.value), write, data, int(dut.pslverr.value), self.clock.now))
+                # stamped with the rising edge that completes it
+                transfer = ApbTransfer(int(dut.paddr.value), write, data, int(dut.pslverr.value), self.clock.now + 1)
+                self.transfers.append(transfer)
+                self.ap.write(transfer)
 
 
 class ApbAgent(uvm_agent):

@@ -1,6 +1,6 @@
 """Top-level environment: a pyuvm test and environment with agents, reference model, scoreboard and coverage."""
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, Lock, RisingEdge
 from pyuvm import (
     ConfigDB,
     ObjectionHandler,
@@ -23,6 +23,7 @@ from .clock_reset import CycleCounter, Watchdog, reset, start_clock
 from .coverage import CoverageCollector
 from .layout import Layout
 from .mmu import PAGE_4K
+from .shader import WARP_SLOTS
 # Tests take the register offsets from here
 from .registers import *  # noqa: F401,F403
 from .scoreboard import EnvMemory, Scoreboard
@@ -42,6 +43,9 @@ DEFAULT_OPTIONS = dict(
     credit_chance=1.0,
     watchdog_cycles=5000,
 )
+
+
+REFETCH_ARID = 0x80
 
 
 def park_info(slot):
@@ -112,6 +116,9 @@ class TmuEnv(uvm_env):
         self.driver = self.shader.driver.bfm
         self.monitor = self.shader.monitor.bfm
         self.apb = self.apb_agent.master
+        # The APB master hands every waiting reader the responses it finds, so concurrent
+        # readers would lose each other's data. Register accesses take turns.
+        self.apb_lock = Lock()
         self.layout = Layout(self.memory, self.mmu, self.seed + 6)
         self.regs = Registers(self.layout.desc_base, 0, self.layout.samp_base, 0)
         self.model = TmuModel(EnvMemory(self.memory, self.mmu), self.regs)
@@ -123,6 +130,7 @@ class TmuEnv(uvm_env):
 
         # Analysis connections
         self.shader.monitor.ap.connect(self.checker.analysis_export)
+        self.monitor.listeners.append(self.driver.note_result)
         self.scoreboard.checked_listeners.append(
             lambda beat, result, expected: self.checker.checked_port.write((beat, result, expected))
         )
@@ -182,10 +190,12 @@ class TmuEnv(uvm_env):
     # Register access
 
     async def read(self, address, error=False):
-        return await self.apb.read(address, error_expected=error)
+        async with self.apb_lock:
+            return await self.apb.read(address, error_expected=error)
 
     async def write(self, address, value, error=False):
-        await self.apb.write(address, value, error_expected=error)
+        async with self.apb_lock:
+            await self.apb.write(address, value, error_expected=error)
 
     async def access(self, address, write=False, value=0):
         """One APB access driven here, returning (prdata, pslverr) of its access phase."""
@@ -286,6 +296,37 @@ class TmuEnv(uvm_env):
         self.scoreboard.check()
         assert not self.memory.protocol_errors, self.memory.protocol_errors[:4]
         assert not self.mmu.protocol_errors, self.mmu.protocol_errors[:4]
+        assert not self.driver.protocol_errors, self.driver.protocol_errors[:4]
+        assert not self.monitor.protocol_errors, self.monitor.protocol_errors[:4]
+        if not self.driver.busy:
+            self.check_quiet()
+
+    def check_quiet(self):
+        """With every sent beat answered, every warp slot is free and no line or walk is outstanding.
+
+        Every quad waits for its lines, so a fill, refetch or walk can outlast the last
+        result only by a fault of the block. A descriptor or sampler prefetch can, and
+        finish() waits for those.
+        """
+        lines = [burst for burst in self.memory.pending if burst.arid <= REFETCH_ARID]
+        walks = self.mmu.pending + ([self.mmu.current] if self.mmu.current else [])
+        assert not lines, f"{len(lines)} line bursts outstanding with every result back: {lines[:4]}"
+        assert not walks, f"{len(walks)} walks outstanding with every result back: {walks[:4]}"
+        assert self.driver.credits == WARP_SLOTS, (
+            f"the shader holds {self.driver.credits} request credits with every result back, expected {WARP_SLOTS}"
+        )
+
+    async def finish(self, limit=20000):
+        """Waits until no burst is outstanding, then checks the block idle through STATUS and the ports."""
+        for _ in range(limit):
+            if not self.memory.pending:
+                break
+            await RisingEdge(self.dut.clk)
+        else:
+            raise AssertionError(f"{len(self.memory.pending)} bursts still outstanding after {limit} cycles")
+        self.check()
+        status = await self.read(REG_STATUS)
+        assert status & 0xF == 1, f"STATUS {status:#x} at the end, expected IDLE alone"
 
     def line_va(self, pa):
         """VA of a mapped PA, from the MMU model's page tables."""

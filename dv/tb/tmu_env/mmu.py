@@ -32,6 +32,8 @@ class MmuModel:
         self.pages = {}
         self.faults = {}
         self.pending = []
+        # the walk being answered on the response channel
+        self.current = None
         self.walk_log = []
         self.response_log = []
         self.max_outstanding = 0
@@ -88,44 +90,44 @@ class MmuModel:
 
     async def _run(self):
         dut = self.dut
-        current = None
+        self.current = None
         while True:
             await RisingEdge(dut.clk)
             if dut.rst_n.value != 1:
                 self.pending.clear()
-                current = None
+                self.current = None
                 dut.mmu_req_ready.value = 0
                 dut.mmu_rsp_valid.value = 0
                 continue
             if dut.mmu_req_valid.value == 1 and dut.mmu_req_ready.value == 1:
                 walk_id = int(dut.mmu_req_id.value)
-                if any(w.walk_id == walk_id for w in self.pending) or (current and current.walk_id == walk_id):
+                if any(w.walk_id == walk_id for w in self.pending) or (self.current and self.current.walk_id == walk_id):
                     self.protocol_errors.append(f"walk id {walk_id} reused before its response")
                 delay = self.latency + (self.rng.randint(0, self.jitter) if self.jitter else 0)
                 walk = Walk(walk_id, int(dut.mmu_req_vpn.value), self.clock.now + delay)
-                in_flight = self.pending + ([current] if current else [])
+                in_flight = self.pending + ([self.current] if self.current else [])
                 if any(w.vpn == walk.vpn for w in in_flight):
                     self.protocol_errors.append(f"second walk for VPN {walk.vpn:#x} while one is outstanding")
                 self.max_outstanding = max(self.max_outstanding, len(in_flight) + 1)
                 self.pending.append(walk)
                 self.walk_log.append((self.clock.now, walk.walk_id, walk.vpn))
-            if dut.mmu_rsp_valid.value == 1 and dut.mmu_rsp_ready.value == 1 and current is not None:
-                self.response_log.append((self.clock.now, current.walk_id, current.vpn))
+            if dut.mmu_rsp_valid.value == 1 and dut.mmu_rsp_ready.value == 1 and self.current is not None:
+                self.response_log.append((self.clock.now, self.current.walk_id, self.current.vpn))
                 for listener in self.listeners:
-                    listener(current, int(dut.mmu_rsp_fault.value))
-                current = None
+                    listener(self.current, int(dut.mmu_rsp_fault.value))
+                self.current = None
             dut.mmu_req_ready.value = int(self.rng.random() < self.req_ready_chance)
-            if current is None:
+            if self.current is None:
                 due = [w for w in self.pending if w.ready_cycle <= self.clock.now]
                 if due:
-                    current = self.rng.choice(due)
-                    self.pending.remove(current)
-            if current is None:
+                    self.current = self.rng.choice(due)
+                    self.pending.remove(self.current)
+            if self.current is None:
                 dut.mmu_rsp_valid.value = 0
             else:
-                ppn, size, fault = self._answer(current.vpn)
+                ppn, size, fault = self._answer(self.current.vpn)
                 dut.mmu_rsp_valid.value = 1
-                dut.mmu_rsp_id.value = current.walk_id
+                dut.mmu_rsp_id.value = self.current.walk_id
                 dut.mmu_rsp_ppn.value = ppn
                 dut.mmu_rsp_page_size.value = size
                 dut.mmu_rsp_fault.value = fault

@@ -53,6 +53,9 @@ class Scoreboard:
         self.mismatch_kinds = defaultdict(int)
         # every checked beat with its result and prediction
         self.checked_listeners = []
+        # predictors asked when a status differs from the model's, each (beat, result, expected) -> Prediction or None
+        self.alternates = []
+        self.alternates_taken = 0
         if subscribe:
             monitor.listeners.append(self.on_result)
 
@@ -61,6 +64,7 @@ class Scoreboard:
         self._take_sent()
         self.queues.clear()
         self.cancelled.clear()
+        self.overrides.clear()
 
     def _take_sent(self):
         sent = self.driver.sent
@@ -117,6 +121,8 @@ class Scoreboard:
                 del self.cancelled[result.warp_id]
         else:
             expected = self.model.predict(beat)
+            if result.status != expected.status:
+                expected = self.alternate(beat, result, expected)
         beat.prediction = expected
         beat.result = result
         for listener in self.checked_listeners:
@@ -136,17 +142,29 @@ class Scoreboard:
         if expected.record is not None and expected.status != BUS_ERROR:
             self.records.append(ExpectedRecord(expected.record, result.cycle))
 
+    def alternate(self, beat, result, expected):
+        """The first alternate prediction with the status the block returned, else the model's."""
+        for predictor in self.alternates:
+            other = predictor(beat, result, expected)
+            if other is not None and other.status == result.status:
+                self.alternates_taken += 1
+                return other
+        return expected
+
     def check(self):
-        """Fails the test on any mismatch or on a beat that never returned."""
+        """Fails the test on any mismatch, on a beat that never returned and on an expectation never used."""
         missing = [
             f"warp {warp_id} beat {beat.beat}" for warp_id, queue in self.queues.items() for beat in queue
         ]
+        unused = [f"expected result of warp {w} beat {n} never checked" for w, n in self.overrides]
+        unused += [f"warp {w} cancelled from beat {n} never returned beat 7" for w, n in self.cancelled.items()]
         summary = f"{self.checked} results checked, {len(self.errors)} mismatches, {len(missing)} beats without result"
         self.dut._log.info(summary)
         if self.mismatch_kinds:
             self.dut._log.info(f"mismatches by kind: {dict(sorted(self.mismatch_kinds.items()))}")
         assert not self.errors, f"{summary}; first: {self.errors[0]}"
         assert not missing, f"{summary}; first: {missing[0]}"
+        assert not unused, f"{summary}; {unused[0]}"
 
 
 def texture(expected):

@@ -7,6 +7,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 LANES = 4
+WARP_SLOTS = 32
 
 
 def f32_bits(value):
@@ -74,6 +75,10 @@ class ShaderDriver:
         self.pending = 0
         self.generation = 0
         self.listeners = []
+        # credit pulses and beat-7 results since the last reset the port showed
+        self.pulses_since_reset = 0
+        self.warps_returned = 0
+        self.protocol_errors = []
         self.idle_drive()
         cocotb.start_soon(self._count_credits())
         cocotb.start_soon(self._drive())
@@ -119,12 +124,27 @@ class ShaderDriver:
         for listener in self.listeners:
             listener(kind, beat)
 
+    def note_result(self, result):
+        if result.beat == 7:
+            self.warps_returned += 1
+
     async def _count_credits(self):
         while True:
             await RisingEdge(self.dut.clk)
-            if self.dut.rst_n.value == 1 and self.dut.req_credit.value == 1:
+            if self.dut.rst_n.value != 1:
+                self.pulses_since_reset = 0
+                self.warps_returned = 0
+                continue
+            if self.dut.req_credit.value == 1:
                 self.credits += 1
                 self.credit_pulses += 1
+                self.pulses_since_reset += 1
+                # a warp's credit comes back only in the cycle after its beat 7 result
+                if self.pulses_since_reset > WARP_SLOTS + self.warps_returned:
+                    self.protocol_errors.append(
+                        f"cycle {self.clock.now}: request credit {self.pulses_since_reset} since reset"
+                        f" with {self.warps_returned} warps returned"
+                    )
 
     async def _drive(self):
         while True:
@@ -185,6 +205,7 @@ class ResultMonitor:
         # the block's own result credit count as the port shows it
         self.held = 0
         self.credit_listeners = []
+        self.protocol_errors = []
         dut.res_credit.value = 0
         cocotb.start_soon(self._collect())
         cocotb.start_soon(self._credit())
@@ -209,6 +230,9 @@ class ResultMonitor:
                 self.results.append(result)
                 self.owed += 1
                 self.held -= 1
+                if self.held < 0:
+                    self.protocol_errors.append(f"cycle {self.clock.now}: result beat sent without a result credit")
+                    self.held = 0
                 if self.held == 0:
                     for listener in self.credit_listeners:
                         listener(result)
