@@ -170,7 +170,6 @@ so CI runs them without failing on them.
 - The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. A count of the tag stage's and data store's cycles over that test (a monitor not kept in the tree) shows every pass split into exactly four sub-passes by the data-bank rule, so an 8-quad warp takes 1,024 sub-passes. The data bank of a texel is {y[1:0], x[2]}, and the four lanes, 16 texels apart, read the same banks of four different lines. The tag banks would allow about 3.1 sub-passes per pass, so no tag-bank mapping helps. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle needs its own design and was not attempted.
 - The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. A line's last fill beat reaches a data-store read in 2 cycles (`unit:cache:fill_to_read`). A write-to-read bypass that saves one cycle was built and measured at 590 cycles, but the data store with it missed 3,125 ps by 74 ps before placement (`make synth SYNTH_TOP=abt_data`), on the fill slot input that drives all 48 RAM macros unbuffered, so it was not taken.
 - Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp. The tag stage's reference counts and victim rule are proved to depth 8 (`tag_refcount.sby`), which ends before a clear point takes back references, so longer sequences rest on the bound checker in simulation. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end.
-- A register read made as the last act of a test is not seen by the APB monitor, which reports an access on the edge after the master returns its data. Tests that need such a read counted wait two cycles before they end (`doc/testplan.rst`).
 - A PENDING line whose state parity flips is not seen as PENDING by the tag stage's clear point, so a late fill could land on a reused slot. This needs two faults, which is outside the specification's fault model, as are both SECDED copies of a fill entry's slot failing at once, and a quad that ends in DATA_ERROR while another of its passes would have faulted.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
 - The injection tests find lines, FIFO entries, miss entries, TLB entries and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR.
