@@ -48,13 +48,28 @@ module therefore each get their own hierarchy.
        transfer
    * - ``ScoreboardComponent``
      - predicts each result from the model when it arrives and compares
-       status and data, then publishes the checked beat
+       status and data, then publishes the checked beat. When the status
+       differs from the model's, it asks the test's alternate predictors, if
+       any, before it reports a mismatch.
    * - ``CoverageCollector``
      - counts the cover points below from the analysis ports
 
 Traffic is sent as sequences on the shader sequencer. ``WarpSequence`` sends
 given warps (``send_warp``), and ``QuadSequence`` packs a list of quads into
 warps of eight beats (``send_quads`` and ``run_quads``).
+
+Results of one warp id are expected in the order their beats were sent, so the
+scoreboard keeps one queue per warp id and compares every beat's number, lane
+mask, status and all 256 data bits. An extra or duplicated beat finds the wrong
+beat (or none) at the head of its queue, and a missing beat is left in its
+queue when ``check`` runs. ``check`` also fails on an expected result set with
+``expect`` or a cancel set with ``cancel`` that no result used, on a result sent
+without a result credit and on a request credit that comes back before its
+warp's beat 7. When every sent beat has its result, ``check`` further requires
+all 32 request credits back at the shader and no line fill, refetch or walk
+outstanding, because every quad waits for its lines. A descriptor or sampler
+prefetch can outlast the last result, so ``finish`` waits for every burst to
+end and then reads STATUS, which must show IDLE alone.
 
 Cover points
 ============
@@ -123,9 +138,11 @@ resident line, so PERF_HITS counts the entries written behind the head. The
 point is reported when PERF_HITS stops between 511 and 513 while more passes
 wait.
 
-The APB monitor publishes an access on the clock edge after the master has
-returned its data. A test that ends with a register read must therefore let
-the clock run for a cycle or two before it ends, or the read is not counted.
+The APB monitor takes an access at the falling edge of its last cycle, where
+the master samples PREADY and PRDATA too. The slave changes its outputs only
+after a rising edge, so these are the values the next rising edge completes.
+The access is published before the master returns its data, so a read made as
+the last act of a test is counted.
 
 .. list-table:: Top-level test modules and the points they aim at
    :header-rows: 1
@@ -152,6 +169,51 @@ the clock run for a cycle or two before it ends, or the read is not counted.
      - every ``sample`` bin in one sweep, ``inject/xlate_permission``,
        ``inject/tlb_parity``, ``counter/tlb_parity``, ``counter/req_dbe``,
        ``resource/footprint_fifo_full``
+   * - ``test_soak``
+     - every group at once, for the interactions between them
+
+Soak runs
+=========
+
+``test_soak`` runs long random traffic in which every feature meets the others.
+Each run places 14 textures of every format and view, on 4 KiB and 64 KiB
+pages, three textures whose pages fault until software maps them, a texture
+with lines that end in SLVERR or DECERR, invalid descriptors, descriptors and
+samplers whose fetch fails, and samplers with every anisotropy limit. Quads
+take any op, a random place, scale and stretch, and sometimes a reserved op or
+an index beyond the table. While the traffic runs, other coroutines act as
+software and as the fault source:
+
+* a service loop pops fault records at its own pace, so the queue fills, and
+  replays (after mapping the faulted page) or cancels every parked warp,
+* an injector flips one or two bits of the data-store word that holds a texel
+  a recent quad read, and sends that quad again, or flips the tag or state
+  parity of a random tag line,
+* an invalidator writes random INVALIDATE bits and waits for them,
+* the result credit rate and the memory and walk latencies change from phase to
+  phase.
+
+A state parity flip on a PENDING line followed by a clear point is two faults,
+so a phase has either state flips or texel cache invalidates. A quad whose
+walk faulted before software mapped the page can still return XLATE_FAULT
+without a park. For that case the test gives the scoreboard an alternate
+prediction made with every page mapped after the beat's acceptance unmapped.
+
+Each phase ends with every beat answered. The test then reads every record and
+matches it against the records the model made for results, one per failing
+line fill and one per park it saw, in order within each unit. It compares the
+error counters that the run decides exactly (BUS_ERROR, XLATE_FAULT,
+DESC_ERROR, FAULTQ_OVERFLOW, and zero for errors it did not inject),
+PERF_QUADS and PERF_RBEATS, and bounds REFETCH by DATA_DBE and STATE_PARITY.
+A later beat of a parked warp can make its descriptor cache record before the
+park and again when it is issued after a REPLAY, so such records are accepted
+on top of the expected ones. Record and counter mismatches are collected and
+reported together at the end, so one of them does not stop the run, while a
+result mismatch fails at once.
+``test_soak_reset`` resets the block with fills, walks, parked warps and
+records outstanding, and then runs more checked traffic. Seeds come from the
+run's seed, and every test prints one ``METRIC`` line with its warps, results
+and fault records.
 
 Line and branch coverage
 ========================
@@ -176,3 +238,147 @@ does not parse.
 Files left out of the figures are listed in ``dv/coverage/exclusions.txt``,
 each with its reason. The assertion checkers are left out because they are
 not part of the design.
+
+Fault corners
+=============
+
+Most error tests take one fault at a time. The modules ``test_fault_corners``
+and ``test_fault_bursts`` put faults together, or against a full resource, and
+check every result against the model, every fault record against the rules
+under Fault queue in the interface specification and every error counter
+against what the ports showed. Records of different units may interleave, so
+the records of each unit are compared on their own. Descriptor cache records
+are compared in order, and fill records are compared in order by one test of
+their own. BUS_ERROR must equal the failing bursts seen on the R channel,
+XLATE_FAULT the faulting walk responses and DESC_ERROR the DESC_ERROR results.
+The seed of the run moves the textures within their pages and changes the
+memory and walk timing.
+
+.. list-table:: Fault corners and their tests
+   :header-rows: 1
+   :widths: 48 52
+
+   * - Corner
+     - Test
+   * - a parking translation fault, a failing line fill and an index error
+       against a full queue, then one pop, one kept record and one more drop,
+       the drain, CLEAR_OVERFLOW and the replay of the warp parked meanwhile
+     - ``test_fault_corners:test_queue_full_faults_keep_coming``
+   * - all 16 park slots taken and a 17th fault, then CANCEL, CANCEL followed
+       by REPLAY, codes 0 and 3, a command to an empty slot, REPLAY into the
+       same fault (the warp parks again), REPLAY followed by CANCEL and REPLAY
+       of the rest in reverse slot order
+     - ``test_fault_corners:test_park_slots_full_commands_every_order``
+   * - CANCEL written as soon as a park shows, with the later beats still in
+       flight, and REPLAY written at once into a fault still present
+     - ``test_fault_corners:test_cancel_and_replay_race_results``
+   * - an index error, a reserved op, a quad with a bus error and a
+       double-bit error on two of its lines, and a quad with a translation
+       fault and a bus error on two of its lines, in one warp
+     - ``test_fault_corners:test_mixed_faults_one_warp``
+   * - a failing fill on one line of a quad and a double-bit error that
+       outlives both refetches on another (the quad must return BUS_ERROR)
+     - ``test_fault_corners:test_bus_and_data_error_one_quad``
+   * - descriptor and sampler faults on one beat in every pair, then a
+       descriptor fixed and the descriptor cache invalidated while a warp is
+       parked on it
+     - ``test_fault_corners:test_table_faults_and_fixed_descriptor``
+   * - a texel cache invalidate while fills that end in SLVERR and DECERR are
+       PENDING
+     - ``test_fault_bursts:test_invalidate_with_failing_fills_pending``
+   * - a texel cache invalidate while the refetch after a double-bit error is
+       in flight, once ending OKAY and once in SLVERR
+     - ``test_fault_bursts:test_invalidate_during_refetch``
+   * - counters and the interrupt under a burst of mixed faults, with a
+       counter cleared during the burst
+     - ``test_fault_bursts:test_counters_and_irq_under_bursts``
+   * - reset with a full, overflowed queue, four parked warps and a failing
+       fill outstanding, then clean traffic and a new park
+     - ``test_fault_bursts:test_reset_with_records_and_parks``
+   * - eight failing fills whose last beats interleave on the R channel, so
+       their records must enter the queue in the order those beats arrived
+     - ``test_fault_bursts:test_fill_records_in_arrival_order``
+
+Specification checks
+====================
+
+The modules ``test_spec_registers`` and ``test_spec_sampling`` check the rules
+of the interface specification that a customer would look at first, each with a
+directed case at the rule's limit. Results are still compared with the model by
+the scoreboard. Where a rule is simple enough, the test also works out the
+expected value from the specification by itself (the border colour of a lane
+that reads only border texels, lambda of a SAMPLE_LOD lane, the level layout of
+the 20x10 example and the line address of a texel), so that the model and the
+design cannot agree on the same mistake. The tests take the names that
+``dv/run.py`` prints.
+
+.. list-table:: Rules and the tests that check them
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Rule
+     - Test
+   * - Every register reads its reset value, PARK_INFO.VALID is clear and
+       PERF_CYCLES counts every cycle from reset
+     - ``top:test_spec_registers:test_reset_values``
+   * - RW fields keep exactly their bits and reserved bits read zero, RO
+       registers ignore writes without PSLVERR, WO registers read zero,
+       ``paddr[1:0]`` is ignored, and every unmapped word reads zero with
+       PSLVERR and ignores a write with PSLVERR
+     - ``top:test_spec_registers:test_access_types``
+   * - COUNTER_CHANGED is set only by a counter whose COUNTER_IRQ_ENABLE bit
+       is set, stays set until IRQ_CLEAR bit 1 is written, FAULTQ_NONEMPTY
+       follows the queue, and ``irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` from
+       the cycle after the access phase
+     - ``top:test_spec_registers:test_interrupt_set_mask_clear``
+   * - PERF_QUADS counts every result beat, null and DESC_ERROR beats
+       included, PERF_HITS and PERF_MISSES match the model, PERF_RBEATS
+       matches the R channel, DESC_ERROR and BUS_ERROR count their events,
+       any written value clears a WC counter, a null beat fetches nothing, and
+       one descriptor and one sampler fetch serve every quad, descriptor first
+     - ``top:test_spec_registers:test_counters_count_and_clear``
+   * - With CTRL.ENABLE clear, beats are accepted and the 32 request credits
+       returned but no quad is issued, clearing it lets issued quads complete
+       and holds later ones, and STATUS.IDLE is clear while warps wait
+     - ``top:test_spec_registers:test_ctrl_enable``
+   * - INVALIDATE bits are W1S, reserved bits start nothing, a busy bit reads 1
+       and sets STATUS.INV_BUSY until its invalidate completes, and each of
+       the texel cache, TLB and descriptor cache invalidates works alone
+     - ``top:test_spec_registers:test_invalidates_one_at_a_time``
+   * - Descriptor 0xFFFF and sampler 0xFFF are fetched from the right 64-byte
+       blocks across the carry into the high base registers, the largest
+       counts are accepted, a lower count applies to the next lookup, and a
+       new base applies after a descriptor cache invalidate
+     - ``top:test_spec_registers:test_table_bases_and_counts_at_limits``
+   * - Without result credits the block takes 32 warps and sends nothing, 255
+       credits (also given from the first cycle after reset) give exactly 255
+       results, no result is sent without a credit, and ``m_axi_rready``,
+       ``mmu_rsp_ready`` and ``pready`` stay high outside reset
+     - ``top:test_spec_sampling:test_credits_under_back_pressure``
+   * - A warp's request credit comes back in the cycle after its beat 7
+       result
+     - ``top:test_spec_sampling:test_request_credit_after_beat_7``
+   * - A border texel takes the border colour in every channel of every
+       format, NaN borders give 0x7E00, a -0.0 border gives +0.0, an infinite
+       border texel of weight zero gives NaN, and a cube ignores the address
+       modes, also for an infinite direction
+     - ``top:test_spec_sampling:test_border_colour_every_format``
+   * - lod_bias, min_lod and max_lod at their limits, saturating shader LOD and
+       bias values, the magnification boundary at lambda 0, 16 probes from an
+       infinite gradient, and address_w ignored by 2D views
+     - ``top:test_spec_sampling:test_lod_bias_and_clamp_limits``
+   * - 1x1 and odd-sized levels under every address mode with linear and
+       trilinear filters, a 1x1 level gives its one texel whatever the
+       weights, and the 20x10 example has the documented level offsets and
+       stride
+     - ``top:test_spec_sampling:test_small_and_odd_levels``
+   * - 16384-texel levels with 15 levels, 2048 layers, a 16384 cube, and
+       bases whose layers or lines wrap past 2^48, with the line of a named
+       texel fetched at the address the layout rule gives
+     - ``top:test_spec_sampling:test_largest_textures``
+   * - NaN, infinite, denormal and large RG16F, RGBA16F and R32F texels,
+       including R32F values from 2^16 up, under nearest, linear and
+       trilinear filters
+     - ``top:test_spec_sampling:test_special_texels``
+   * - The low four PPN bits of a 64 KiB page are ignored
+     - ``top:test_spec_sampling:test_64k_page_ignores_low_ppn_bits``
