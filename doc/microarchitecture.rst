@@ -253,16 +253,21 @@ the slot's fill issued. The refetch has priority on the AR channel, so a warp
 whose line was resident finishes in about 45 + 270 + 7 cycles. The worst case,
 a line filled for the warp and then read with a double-bit error, is about 587
 cycles, close to the 600-cycle limit, so the hit path must stay near 45
-cycles. After two refetches that still fail, the quad returns DATA_ERROR.
+cycles. After two refetches that still fail, the quad's data is lost.
 
 Every FIFO entry's line slots and quad tag also live in a side array of two
 SECDED copies. When a payload word is lost, the side array still releases the
 lines and names the quad, and the error waits for the quad's last entry so that
-exactly one DATA_ERROR result goes out. Reference counts and miss entries carry
-SECDED too, because a wrong count could evict a line in use and a wrong slot
-could write a fill over another line. A miss entry that cannot be corrected
-closes its line as ERROR with a data flag, and the quads that use it return
-DATA_ERROR rather than BUS_ERROR.
+exactly one result goes out. The data store ends a quad whose data was lost with
+a single pass without texels. That pass still collects the line states of the
+quad's remaining entries, so a translation fault or bus error on any line of
+the quad decides its status as for any other quad, and only a quad left with
+DATA_ERROR gets the FAULT_DATA record, made at its last entry.
+
+Reference counts and miss entries carry SECDED too, because a wrong count
+could evict a line in use and a wrong slot could write a fill over another
+line. A miss entry that cannot be corrected closes its line as ERROR with a
+data flag, and the quads that use it return DATA_ERROR rather than BUS_ERROR.
 
 The FIFO head also checks the tag parity of its lines. A READY line needs no
 address and is read as usual. A bad tag is never used as an address, so a
