@@ -1,4 +1,5 @@
-// Life of the fill entries and the ARIDs they own, as in the miss table proof
+// Life of the fill entries and the ARIDs they own, and the fairness of the close pick, as in
+// the miss table proofs
 module abt_miss_prop_chk
   import abt_pkg::*;
   import abt_miss_pkg::*;
@@ -16,7 +17,10 @@ module abt_miss_prop_chk
     input logic [    AXI_ID_W-1:0] ar_id,
     input logic                    r_fire,
     input logic [    AXI_ID_W-1:0] r_id,
-    input logic                    r_last
+    input logic                    r_last,
+    input logic [FILL_ENTRIES-1:0] entry_closing,
+    input logic                    close_start,
+    input logic [     ENTRY_W-1:0] close_start_entry
 );
   logic [FILL_ENTRIES-1:0] live_q;
   logic [FILL_ENTRIES-1:0] burst_open_q;
@@ -26,6 +30,9 @@ module abt_miss_prop_chk
   logic                    r_fill;
   logic [     ENTRY_W-1:0] ar_entry;
   logic [     ENTRY_W-1:0] r_entry;
+  logic [FILL_ENTRIES-1:0] close_started_q;
+  logic [     ENTRY_W+1:0] close_passed_q  [FILL_ENTRIES];
+  logic [FILL_ENTRIES-1:0] close_overtaken;
 
   assign ar_fill  = ar_fire && !ar_id[AXI_ID_W-1];
   assign r_fill   = r_fire && !r_id[AXI_ID_W-1];
@@ -104,6 +111,39 @@ module abt_miss_prop_chk
       (r_fire && (r_id == ARID_REFETCH)) |-> refetch_open_q);
   a_burst_live :
   assert property (@(posedge clk) disable iff (!rst_n) (burst_open_q & ~live_q) == '0);
+
+  // Closes of other fills started while an entry waits in CLOSE. The bus close queue and the
+  // round-robin pick of the other fills take turns, so at most 257 go ahead of a waiting entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_started_q <= '0;
+      for (int e = 0; e < FILL_ENTRIES; e++) begin
+        close_passed_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < FILL_ENTRIES; e++) begin
+        if (!entry_closing[e]) begin
+          close_started_q[e] <= 1'b0;
+          close_passed_q[e]  <= '0;
+        end else if (close_start && (close_start_entry == ENTRY_W'(e))) begin
+          close_started_q[e] <= 1'b1;
+        end else if (close_start && !close_started_q[e]) begin
+          close_passed_q[e] <= close_passed_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < FILL_ENTRIES; e++) begin
+      close_overtaken[e] = entry_closing[e] && !close_started_q[e] && close_start
+                           && (close_start_entry != ENTRY_W'(e))
+                           && (close_passed_q[e] == (ENTRY_W + 2)'(2 * FILL_ENTRIES + 1));
+    end
+  end
+
+  a_close_fair :
+  assert property (@(posedge clk) disable iff (!rst_n) close_overtaken == '0);
 endmodule
 
 bind abt_miss abt_miss_prop_chk u_prop_chk (
@@ -120,5 +160,8 @@ bind abt_miss abt_miss_prop_chk u_prop_chk (
     .ar_id(m_axi_arid),
     .r_fire(m_axi_rvalid && m_axi_rready),
     .r_id(m_axi_rid),
-    .r_last(m_axi_rlast)
+    .r_last(m_axi_rlast),
+    .entry_closing(entry_close[FILL_ENTRIES-1:0]),
+    .close_start(close_word_read),
+    .close_start_entry(close_word_entry)
 );

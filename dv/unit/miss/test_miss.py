@@ -998,3 +998,56 @@ async def miss_latency(dut):
     dut._log.info("cycles from the last R beat to the READY update: %s", ready_latencies)
     bench.check()
     assert max(latencies) <= 6, latencies
+
+
+# Cycles from an allocation to the free of its entry, the bound of the miss table's bounded-response
+# proof for a micro-TLB that answers within 3 cycles and a memory that returns each beat within 3
+LIVE_BOUND = 1696
+
+
+@cocotb.test()
+async def close_starvation(dut):
+    """With an allocation offered in every cycle and every translation faulting the cycle after its
+    request, entries that fault again at once cannot hold off an older entry's close: every line is
+    set to ERROR with the translation flag, and its entry freed, within the proof's bound."""
+    bench = Bench(dut, seed=39)
+    await bench.start()
+    bench.tlb_latency = (1, 1)
+    vpn = 0x0F00D1234
+    bench.faults.add(vpn)
+    offered = 0
+    next_slot = 0
+    for _ in range(4000):
+        # Keep the allocation port busy: one line waits behind the one on the port
+        while len(bench.alloc_queue) < 2:
+            while next_slot in bench.busy_slots():
+                next_slot = (next_slot + 1) % 256
+            bench.allocate(next_slot, (vpn << 5) | (offered & 31))
+            next_slot = (next_slot + 1) % 256
+            offered += 1
+        await RisingEdge(dut.clk)
+    bench.alloc_queue.clear()
+    await bench.settle()
+
+    starts = {}
+    latencies = []
+    for cycle, slot in bench.alloc_log:
+        starts.setdefault(slot, []).append(cycle)
+    for cycle, slot, state, xlate in bench.updates:
+        assert (state, xlate) == (LINE_ERROR, 1), (cycle, slot, state, xlate)
+        latencies.append(cycle - starts[slot].pop(0))
+    assert len(latencies) == len(bench.alloc_log) > 4 * 128, (len(latencies), len(bench.alloc_log))
+    dut._log.info("cycles from allocation to the ERROR update: %d to %d", min(latencies),
+                  max(latencies))
+    assert max(latencies) <= LIVE_BOUND, max(latencies)
+    assert not [a for a in bench.ar_log if a[1] < 0x80]
+    assert bench.events == {CNT_BUS_ERROR: 0, CNT_REFETCH: 0, CNT_META_ERROR: 0}, bench.events
+
+    # Every entry is free again: 128 slow lines are taken back to back
+    bench.tlb_latency = (400, 400)
+    stalls = bench.alloc_stalls
+    for slot in range(128):
+        bench.allocate(slot, (vpn << 5) | (slot & 31))
+    await bench.settle()
+    assert bench.alloc_stalls == stalls, bench.alloc_stalls - stalls
+    bench.check()
