@@ -96,14 +96,6 @@ allocates it (5 after its lookup). Entries that find the queue or the channel
 busy wait in the table and are picked in turn. The line's READY or ERROR goes
 out in the cycle of its last data write.
 
-Entries that end without a good fill are closed one at a time by the close
-engine, which sets the line ERROR and sends the LINE_BUS record of a bus error.
-A burst that ends with SLVERR or DECERR puts its entry into a queue of 129
-(every fill entry and the refetch entry) at its last beat, so the records leave
-in the order the bursts ended. A refetch closed for another reason goes first,
-because the data store head waits on it, and otherwise the queue head and a
-round-robin pick of the other closing fills take turns.
-
 The data store (``abt_data``) has 8 banks of 256 rows, each row two 64-bit
 words with their own SECDED. It reads the FIFO head entry once every line of
 it is READY or ERROR, corrects single-bit errors and gathers the texels of a

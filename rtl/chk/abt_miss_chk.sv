@@ -52,26 +52,12 @@ module abt_miss_chk
     input logic                                 direct_meta,
     input logic                                 burst_update,
     input logic                                 held_valid,
-    input logic        [            SLOT_W-1:0] held_slot,
-    input logic        [        FILL_ENTRIES:0] entry_close,
-    input logic        [    2*FILL_ENTRIES-1:0] entry_close_kind,
-    input logic                                 refetch_close_bus,
-    input logic        [                   1:0] close_state,
-    input logic        [                   7:0] close_entry,
-    input logic                                 bus_close,
-    input logic        [                   7:0] bus_close_entry,
-    input logic                                 queue_ready,
-    input logic                                 queue_valid,
-    input logic        [                   7:0] queue_head,
-    input logic        [                   7:0] queue_count,
-    input logic        [        FILL_ENTRIES:0] queued
+    input logic        [            SLOT_W-1:0] held_slot
 );
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned REQUESTERS = 256;
   localparam logic [2:0] SIZE_64B = 3'd6;
   localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [1:0] CLOSE_KIND_BUS = 2'd1;
-  localparam logic [1:0] CLOSE_IDLE = 2'd0;
 
   logic                   ar_fire;
   logic                   r_fire;
@@ -84,9 +70,6 @@ module abt_miss_chk
   logic                   line_id;
   logic                   refetch_open_q;
   logic [     SLOT_W-1:0] refetch_taken_slot_q;
-  logic [ FILL_ENTRIES:0] bus_closing;
-  logic [ FILL_ENTRIES:0] under_close;
-  logic [            1:0] close_kind;
 
   assign ar_fire = arvalid && arready;
   assign r_fire = rvalid && rready;
@@ -265,38 +248,6 @@ module abt_miss_chk
       held_slot
   )));
 
-  // Bus close queue: each bus-closing entry is queued once, from the edge its burst ends until
-  // the close engine takes it, and an entry closed for another reason is never queued
-  always_comb begin
-    for (int e = 0; e < FILL_ENTRIES; e++) begin
-      close_kind = entry_close_kind[2*(FILL_ENTRIES-1-e)+:2];
-      bus_closing[e] = entry_close[e] && (close_kind == CLOSE_KIND_BUS);
-    end
-    bus_closing[FILL_ENTRIES] = entry_close[FILL_ENTRIES] && refetch_close_bus;
-    under_close = '0;
-    if (close_state != CLOSE_IDLE) begin
-      under_close[close_entry] = 1'b1;
-    end
-  end
-
-  a_close_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) bus_close |-> queue_ready);
-  a_close_queue_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bus_close |-> (!queued[bus_close_entry] && !entry_close[bus_close_entry]));
-  a_close_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 8'($countones(queued)) == queue_count);
-  a_close_queue_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_valid |-> (queued[queue_head] && bus_closing[queue_head]));
-  a_close_queue_bus_only :
-  assert property (@(posedge clk) disable iff (!rst_n) (queued & ~bus_closing) == '0);
-  a_close_queue_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (bus_closing & ~queued & ~under_close) == '0);
-  a_close_queue_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) (queued & under_close) == '0);
-
   // Fault records
   a_fault_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -357,17 +308,5 @@ bind abt_miss abt_miss_chk u_chk (
     .direct_meta(direct_meta),
     .burst_update(update_from_r),
     .held_valid(u_update.held_valid_q),
-    .held_slot(u_update.held_slot_q),
-    .entry_close(entry_close),
-    .entry_close_kind({>>{entry_close_kind_q}}),
-    .refetch_close_bus(refetch_close_bus),
-    .close_state(u_close.state_q),
-    .close_entry(close_entry),
-    .bus_close(close_bus),
-    .bus_close_entry(close_bus_entry),
-    .queue_ready(u_close.queue_ready),
-    .queue_valid(u_close.queue_valid),
-    .queue_head(u_close.queue_head),
-    .queue_count(u_close.queue_count),
-    .queued(u_close.queued_q)
+    .held_slot(u_update.held_slot_q)
 );

@@ -1,10 +1,8 @@
 // Closes miss entries that end without a good fill. It takes one entry at a time, reads its
 // word, sets the line ERROR unless a bus error already did, and sends the fault record of a
 // bus error. A line closed for an uncorrectable entry carries the data flag, and the data store
-// makes the DATA record of each quad that reads it. Bus closes wait in a queue in the order
-// their bursts ended, so that their records keep that order, and take turns with a round-robin
-// pick of the other fills, while a refetch closed for another reason goes first because the
-// data store head waits on it.
+// makes the DATA record of each quad that reads it. The refetch entry is the candidate above
+// the fills and goes first, because the data store head waits on it.
 module abt_miss_close
   import abt_pkg::*;
 #(
@@ -15,8 +13,6 @@ module abt_miss_close
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                [    ENTRIES:0] request,
-    input  logic                                bus_close,
-    input  logic                [  INDEX_W-1:0] bus_close_entry,
     output logic                                word_read,
     output logic                [  ENTRY_W-1:0] word_entry,
     output logic                [  INDEX_W-1:0] entry,
@@ -36,92 +32,34 @@ module abt_miss_close
     output logic                                done,
     output logic                                meta_error
 );
-  localparam int unsigned QUEUE_DEPTH = ENTRIES + 1;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-
   typedef enum logic [1:0] {
     CLOSE_IDLE   = 2'd0,
     CLOSE_DECODE = 2'd1,
     CLOSE_SEND   = 2'd2
   } close_state_e;
 
-  close_state_e                     state_q;
-  logic                             found;
-  logic         [      INDEX_W-1:0] pick;
-  logic         [      ENTRY_W-1:0] fill_pick;
-  logic                             fill_found;
-  logic         [        ENTRIES:0] queued_q;
-  logic                             queue_ready;
-  logic                             queue_valid;
-  logic         [      INDEX_W-1:0] queue_head;
-  logic         [QUEUE_COUNT_W-1:0] queue_count;
-  logic                             queue_turn_q;
-  logic                             refetch_first;
-  logic                             take_queue;
-  logic                             take_fill;
-  logic                             start;
-  logic                             kind_meta;
-  logic                             record_valid_q;
-  fault_rec_t                       record_q;
+  close_state_e               state_q;
+  logic                       found;
+  logic         [INDEX_W-1:0] pick;
+  logic         [INDEX_W-1:0] fill_pick;
+  logic                       start;
+  logic                       kind_meta;
+  logic                       record_valid_q;
+  fault_rec_t                 record_q;
 
-  // Bus closes in burst order
-  abt_fifo #(
-      .payload_t(logic [INDEX_W-1:0]),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(bus_close),
-      .in_ready(queue_ready),
-      .in_data(bus_close_entry),
-      .out_valid(queue_valid),
-      .out_ready(start && take_queue),
-      .out_data(queue_head),
-      .count(queue_count)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queued_q <= '0;
-    end else begin
-      for (int candidate = 0; candidate <= ENTRIES; candidate++) begin
-        if (bus_close && (bus_close_entry == INDEX_W'(candidate))) begin
-          queued_q[candidate] <= 1'b1;
-        end else if (start && take_queue && (queue_head == INDEX_W'(candidate))) begin
-          queued_q[candidate] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Other fills, round-robin
   abt_miss_pick #(
-      .WIDTH (ENTRIES),
-      .ROTATE(1'b1)
+      .WIDTH (ENTRIES + 1),
+      .ROTATE(1'b0)
   ) u_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .request(request[ENTRIES-1:0] & ~queued_q[ENTRIES-1:0]),
-      .take(start && take_fill),
-      .found(fill_found),
+      .request(request),
+      .take(start),
+      .found(found),
       .index(fill_pick)
   );
 
-  // The queue head and the other fills alternate while both wait
-  assign refetch_first = request[ENTRIES] && !queued_q[ENTRIES];
-  assign take_queue = !refetch_first && queue_valid && (!fill_found || !queue_turn_q);
-  assign take_fill = !refetch_first && !take_queue && fill_found;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_turn_q <= 1'b0;
-    end else if (start && (take_queue || take_fill)) begin
-      queue_turn_q <= take_queue;
-    end
-  end
-
-  assign found = refetch_first || queue_valid || fill_found;
-  assign pick = refetch_first ? INDEX_W'(ENTRIES) : take_queue ? queue_head : INDEX_W'(fill_pick);
+  assign pick = request[ENTRIES] ? INDEX_W'(ENTRIES) : fill_pick;
 
   assign start = (state_q == CLOSE_IDLE) && found;
   assign word_read = start && !pick[ENTRY_W];
@@ -186,10 +124,4 @@ module abt_miss_close
 
   assign fault_out.valid = record_valid_q;
   assign fault_out.data  = record_q;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The queue holds every entry at once, so it is never full
-  logic unused_queue;
-  assign unused_queue = ^{queue_ready, queue_count};
-  /* verilator lint_on UNUSEDSIGNAL */
 endmodule
