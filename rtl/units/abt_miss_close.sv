@@ -2,7 +2,8 @@
 // word, sets the line ERROR unless a bus error already did, and sends the fault record of a
 // bus error. A line closed for an uncorrectable entry carries the data flag, and the data store
 // makes the DATA record of each quad that reads it. The refetch entry is the candidate above
-// the fills and goes first, because the data store head waits on it.
+// the fills and goes first, because the data store head waits on it. Fills are taken
+// round-robin, so entries that fault again at once cannot hold off an older one.
 module abt_miss_close
   import abt_pkg::*;
 #(
@@ -41,25 +42,27 @@ module abt_miss_close
   close_state_e               state_q;
   logic                       found;
   logic         [INDEX_W-1:0] pick;
-  logic         [INDEX_W-1:0] fill_pick;
+  logic         [ENTRY_W-1:0] fill_pick;
+  logic                       fill_found;
   logic                       start;
   logic                       kind_meta;
   logic                       record_valid_q;
   fault_rec_t                 record_q;
 
   abt_miss_pick #(
-      .WIDTH (ENTRIES + 1),
-      .ROTATE(1'b0)
+      .WIDTH (ENTRIES),
+      .ROTATE(1'b1)
   ) u_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .request(request),
-      .take(start),
-      .found(found),
+      .request(request[ENTRIES-1:0]),
+      .take(start && !request[ENTRIES]),
+      .found(fill_found),
       .index(fill_pick)
   );
 
-  assign pick = request[ENTRIES] ? INDEX_W'(ENTRIES) : fill_pick;
+  assign found = fill_found || request[ENTRIES];
+  assign pick = request[ENTRIES] ? INDEX_W'(ENTRIES) : INDEX_W'(fill_pick);
 
   assign start = (state_q == CLOSE_IDLE) && found;
   assign word_read = start && !pick[ENTRY_W];
