@@ -106,7 +106,7 @@ Coverage and proofs:
 | RTL line coverage over the whole suite, checkers excluded | 90% | 97.14% | make coverage |
 | RTL branch coverage over the whole suite, checkers excluded | 90% | 94.90% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
-| SymbiYosys proofs | pass | 8 of 8 pass: 4 full (result return, footprint FIFO, miss table, data-store head) and 4 bounded (front end at depths 16 and 18, tag bank and tag stage at depth 8) | make formal |
+| SymbiYosys proofs | pass | 8 of 8 pass: 6 full (result return, footprint FIFO, miss table, data-store head, tag bank, tag stage reference counts) and 2 bounded (front end at depths 16 and 18) | make formal |
 | Murphi models, each within five minutes | pass | both pass: line protocol 1,221,828 states in 23 to 37 s, tag pipeline 414,478 states in 90 to 114 s, 8 threads on a loaded machine | make model |
 | Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29), 425 s with 6 jobs | make mutants |
 
@@ -142,23 +142,27 @@ macros, slack in picoseconds, and a positive slack meets 320 MHz.
 | abt_regs | 11,014 | 1,334.2 | 0 | +1,060.8 |
 | abt_tag | 175,524 | 23,356.2 | 0 | +498.2 |
 | abt_fpfifo | 16,198 | 16,556.4 | 52 | +1,242.6 |
-| abt_data | 78,828 | 22,931.2 | 48 | +1,011.7 |
-| abt_tmu (whole block) | not finished | | | |
+| abt_data | 79,912 | 23,052.8 | 48 | +923.5 |
+| abt_tmu (whole block) | 2,014,497 | 332,157.7 | 151 | −229.8 |
 
 The front end, cube, LOD, addressing, miss and register rows come from one set
 of runs of the committed configuration on the same sources, which maps each
 unit flat with the flow's speed ABC script and without resource sharing. The
-other rows were run earlier, while the RTL was being finished, each on the unit
-as it stood then. The tag stage, FIFO and data store were run with the flow's
-hierarchical synthesis (`SYNTH_HIERARCHICAL=1`), which maps each kept module on
-its own. Flat, the tag stage did not finish ABC in 45 minutes. No unit that
-finished has a failing path, so no timing exception is written and no stage was
-added for timing. The filter before its rebuild did not finish `make synth`
-(ABC stopped after 27 minutes at 14 GB), so its size before and after is
-compared in Yosys word-level cells (`read_slang`, `proc`, `flatten`,
-`opt -fast`, `wreduce`, `alumacc`, `stat` on `abt_filter_flat`): 95,446 cells
-with 2,338 adders and 440 multipliers before, 10,885 cells with 588 adders and
-276 multipliers after.
+data store row is from a later run that includes its change to the status of a
+quad whose data was lost. The front end, register and miss rows predate the
+last small fixes to those units, and the other rows were run earlier, each on
+the unit as it stood then. The tag stage, FIFO, data store and whole block were
+run with the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`), which maps
+each kept module on its own. Flat, the tag stage did not finish ABC in 45
+minutes, and the whole block took 126 minutes of ABC over 495 kept modules. No
+unit has a failing path in its own run. The whole block has one, between the
+miss table and the tag stage (see the known issues), so no timing exception is
+written and no stage was added for timing. The filter before its rebuild did
+not finish `make synth` (ABC stopped after 27 minutes at 14 GB), so its size
+before and after is compared in Yosys word-level cells (`read_slang`, `proc`,
+`flatten`, `opt -fast`, `wreduce`, `alumacc`, `stat` on `abt_filter_flat`):
+95,446 cells with 2,338 adders and 440 multipliers before, 10,885 cells with
+588 adders and 276 multipliers after.
 
 ## Known issues
 
@@ -166,11 +170,15 @@ Each line is a failing test, a missed target, a check not run or a part not
 yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them.
 
-- `make synth` of the whole block (`abt_tmu`) has not completed, so there is no block-level timing, area or clock figure, and paths between units are timed only against the 781 ps port budgets of each unit's own run. Flat, ABC did not finish in two attempts on over a million cells. With `SYNTH_HIERARCHICAL=1`, ABC mapped all 495 kept modules in 96 minutes, but the flow's final `check -assert` stopped the run before the netlist was written. The four units that shared the control interface's one unit modport each had every answer as an output port, so each answer had four drivers once the units were kept apart. Every unit now has its own modport and `make elab` checks the design with its units kept apart. A fourth run with the new modports (and `SYNTH_MINIMUM_KEEP_SIZE=10000`) reported none of the four conflicts in the flow's check before ABC, but its ABC step had not finished after 25 minutes and was stopped, so the final check and the timing were not reached.
+- The whole block misses 3,125 ps before placement by 229.8 ps at the slow corner (`make synth SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=16384`, 2,014,497 cells). All 2,048 failing endpoints are line-state flops of the four tag banks (total negative slack 290,665 ps), on one path: the miss table's refetch word through its SECDED decoder and the close and update selection to the line update that the miss table sends the tag stage. One gate on it takes 1,556 ps because it drives the update of every line before any buffer is placed, and each unit's own run timed this port only against its 781 ps budget. Registering the update in the tag stage would cut the path and add one cycle from a fill's last beat to READY (the isolated recovery figure would become about 592 against 600), and placement's buffering may close most of it, but neither was tried. This run is of the RTL as it stood before the later fixes to the front end, descriptor cache, data store, result return, fault manager, registers and miss close pick, because a run takes over three hours. The first two flat attempts did not finish ABC, the third stopped at the flow's final check on a shared control modport (since split per unit), and the fourth was stopped unfinished.
 - The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. A count of the tag stage's and data store's cycles over that test (a monitor not kept in the tree) shows every pass split into exactly four sub-passes by the data-bank rule, so an 8-quad warp takes 1,024 sub-passes. The data bank of a texel is {y[1:0], x[2]}, and the four lanes, 16 texels apart, read the same banks of four different lines. The tag banks would allow about 3.1 sub-passes per pass, so no tag-bank mapping helps. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle needs its own design and was not attempted.
 - The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. A line's last fill beat reaches a data-store read in 2 cycles (`unit:cache:fill_to_read`). A write-to-read bypass that saves one cycle was built and measured at 590 cycles, but the data store with it missed 3,125 ps by 74 ps before placement (`make synth SYNTH_TOP=abt_data`), on the fill slot input that drives all 48 RAM macros unbuffered, so it was not taken.
-- Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp. The tag stage's reference counts and victim rule are proved to depth 8 (`tag_refcount.sby`), which ends before a clear point takes back references, so longer sequences rest on the bound checker in simulation. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end.
-- A PENDING line whose state parity flips is not seen as PENDING by the tag stage's clear point, so a late fill could land on a reused slot. This needs two faults, which is outside the specification's fault model, as are both SECDED copies of a fill entry's slot failing at once, and a quad that ends in DATA_ERROR while another of its passes would have faulted.
+- Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp, so slot reuse by later warps rests on the bound checkers in simulation. The tag proofs inject no bit errors into the counts, and `tag_refcount.sby` drives one set with one tag. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end. That is checked in simulation only, by `unit:miss:close_starvation` and by the checker's bound of 257 closes that may start while an entry waits in CLOSE. A bounded-response proof under a fair environment passed against the round-robin close pick, but it is not in `make formal` (see the next item). It also needs a gap after each descriptor or sampler AR, because the specification gives table fetches priority over line fills on AR and limits them only to 16 outstanding of each kind.
+- `top:test_fault_bursts:test_fill_records_in_arrival_order` fails and is listed. LINE_BUS records of fills whose last beats arrive a cycle or two apart enter the fault queue in the order the close engine picks their entries, not in the order the beats arrived, as the specification requires. A queue of bus closes in arrival order was built and passed this test and the miss, cache and fault tests, but with it the miss table proof (`miss.sby`) failed its induction step, and a harness extended for the queue did not finish within the time limit, so the change was taken back.
+- A PENDING line whose state parity flips is not seen as PENDING by the tag stage's clear point, so a late fill could land on a reused slot. This needs two faults, which is outside the specification's fault model, as are both SECDED copies of a fill entry's slot failing at once.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
 - The injection tests find lines, FIFO entries, miss entries, TLB entries and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR.
+- One run of an earlier version of `top:test_soak:test_soak_fault_pressure` (seed 12345, 13 state-parity and 27 tag-parity flips) read REFETCH 2 with DATA_DBE 0 and STATE_PARITY 1. It was not reproduced after the stimulus changed. The soak tests now check that REFETCH never exceeds DATA_DBE plus STATE_PARITY and log the refetch AR cycles.
+- Error counter saturation at 0xFFFF_FFFF, the wrap of the performance counters and COUNTER_CHANGED on a saturated counter are not tested, because they need about 2^32 events.
+- The descriptor prefetch drops a hint equal to the last one it queued, even when that one has left the queue, which costs a prefetch but never a wrong result.
 - The mutant draw treats `rewind` as data rather than control, may draw a line inside a reset branch, and draws only from `rtl/units`.
