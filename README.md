@@ -69,9 +69,10 @@ NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`)
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab,
 formal, every mutant row, and then the test suite through `make coverage`,
 whose last line is the test count. On a clean clone on an 8-core machine the
-whole of `.ci/run` took 26 minutes (formal about 3, mutants 7, the suite
-under coverage 14) while a synthesis run shared the machine. A test that is listed in
-`dv/known_failures.txt` still runs and is counted as failed, but it does not
+whole of `.ci/run` took 29 minutes (formal about 4, mutants 7, the suite
+under coverage 17) while synthesis runs and other builds shared the machine.
+A test that is listed in `dv/known_failures.txt` still runs and is counted as
+failed, but it does not
 fail CI. Every other failure does.
 
 The memory model is cocotbext-axi's sparse memory behind our own AXI read
@@ -93,7 +94,7 @@ beside it. Targets are the customer's.
 | Worst error against the float64 equations, every format, N = 1 to 16 | 1 code UNORM8, 2 ULP FP16 | 0.31 of the bound | top:test_review:test_accuracy_every_probe_count |
 | Double-bit error on a line filled for the same warp, isolated warp, acceptance to last result | 600 cycles | 591 | top:test_ecc:test_data_double_bit_fill |
 | Double-bit error on a resident line, isolated warp | 600 cycles | 330 | top:test_ecc:test_data_double_bit_resident |
-| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 34 detections, 302 cycles worst | top:test_ecc_rate:test_data_error_rate |
+| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 36 detections, 320 cycles worst | top:test_ecc_rate:test_data_error_rate |
 | 16x anisotropic trilinear warps in every slot, error in a warp's first sub-pass, detection to last result | reported, not bounded | 1,305 (one error), 1,572 (two errors) | top:test_ecc_rate:test_anisotropic_recovery |
 | Miss, tag stage allocation to AR with a TLB hit | about 6 cycles | 4 | unit:miss:miss_latency |
 | Warp beat 0 to the AR of its first miss, at the ports | reported | 38 cycles | top:test_perf:test_miss_latency |
@@ -103,8 +104,8 @@ Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 97.14% | make coverage |
-| RTL branch coverage over the whole suite, checkers excluded | 90% | 94.90% | make coverage |
+| RTL line coverage over the whole suite, checkers excluded | 90% | 97.28% | make coverage |
+| RTL branch coverage over the whole suite, checkers excluded | 90% | 95.34% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
 | SymbiYosys proofs | pass | 8 of 8 pass: 6 full (result return, footprint FIFO, miss table, data-store head, tag bank, tag stage reference counts) and 2 bounded (front end at depths 16 and 18) | make formal |
 | Murphi models, each within five minutes | pass | both pass: line protocol 1,221,828 states in 23 to 37 s, tag pipeline 414,478 states in 90 to 114 s, 8 threads on a loaded machine | make model |
@@ -128,41 +129,40 @@ macros, slack in picoseconds, and a positive slack meets 320 MHz.
 
 | Unit | Cells | Area | Macros | Worst slack |
 |---|---|---|---|---|
-| abt_fe | 74,964 | 43,298.3 | 12 | +1,105.7 |
+| abt_fe | 72,542 | 43,057.1 | 12 | +1,079.0 |
 | abt_dsc | 126,561 | 23,763.7 | 4 | +933.2 |
 | abt_cube | 377,429 | 54,410.3 | 25 | +455.0 |
 | abt_lod | 48,193 | 7,179.3 | 0 | +1,362.6 |
 | abt_addr | 173,217 | 22,809.8 | 0 | +1,259.1 |
-| abt_miss | 55,104 | 8,181.9 | 6 | +1,209.1 |
+| abt_miss | 56,382 | 8,312.9 | 6 | +1,290.4 |
 | abt_utlb | 23,980 | 3,545.1 | 0 | +1,653.5 |
 | abt_decode | 199,975 | 22,828.2 | 0 | +740.3 |
 | abt_filter | 462,694 | 57,115.9 | 2 | +463.7 |
 | abt_ret | 3,819 | 611.3 | 0 | +1,276.9 |
 | abt_fault | 6,437 | 1,383.9 | 2 | +1,377.5 |
-| abt_regs | 11,014 | 1,334.2 | 0 | +1,060.8 |
+| abt_regs | 10,992 | 1,325.7 | 0 | +1,059.8 |
 | abt_tag | 175,524 | 23,356.2 | 0 | +498.2 |
 | abt_fpfifo | 16,198 | 16,556.4 | 52 | +1,242.6 |
 | abt_data | 79,912 | 23,052.8 | 48 | +923.5 |
 | abt_tmu (whole block) | 2,014,497 | 332,157.7 | 151 | −229.8 |
 
-The front end, cube, LOD, addressing, miss and register rows come from one set
-of runs of the committed configuration on the same sources, which maps each
-unit flat with the flow's speed ABC script and without resource sharing. The
-data store row is from a later run that includes its change to the status of a
-quad whose data was lost. The front end, register and miss rows predate the
-last small fixes to those units, and the other rows were run earlier, each on
-the unit as it stood then. The tag stage, FIFO, data store and whole block were
-run with the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`), which maps
-each kept module on its own. Flat, the tag stage did not finish ABC in 45
-minutes, and the whole block took 126 minutes of ABC over 495 kept modules. No
-unit has a failing path in its own run. The whole block has one, between the
-miss table and the tag stage (see the known issues), so no timing exception is
-written and no stage was added for timing. The filter before its rebuild did
-not finish `make synth` (ABC stopped after 27 minutes at 14 GB), so its size
-before and after is compared in Yosys word-level cells (`read_slang`, `proc`,
-`flatten`, `opt -fast`, `wreduce`, `alumacc`, `stat` on `abt_filter_flat`):
-95,446 cells with 2,338 adders and 440 multipliers before, 10,885 cells with
-588 adders and 276 multipliers after.
+The cube, LOD and addressing rows come from one set of runs of the committed
+configuration on the same sources, which maps each unit flat with the flow's
+speed ABC script and without resource sharing. The front end, register and miss
+rows were run the same way on the final RTL, and the data store row on the RTL
+with its last change. The other rows were run earlier, each on the unit as it
+stood then. The tag stage, FIFO, data store and whole block were run with the
+flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`), which maps each kept
+module on its own. Flat, the tag stage did not finish ABC in 45 minutes, and
+the whole block took 126 minutes of ABC over 495 kept modules. No unit has a
+failing path in its own run. The whole block has one, between the miss table
+and the tag stage (see the known issues), so no timing exception is written and
+no stage was added for timing. The filter before its rebuild did not finish
+`make synth` (ABC stopped after 27 minutes at 14 GB), so its size before and
+after is compared in Yosys word-level cells (`read_slang`, `proc`, `flatten`,
+`opt -fast`, `wreduce`, `alumacc`, `stat` on `abt_filter_flat`): 95,446 cells
+with 2,338 adders and 440 multipliers before, 10,885 cells with 588 adders and
+276 multipliers after.
 
 ## Known issues
 
@@ -173,7 +173,7 @@ so CI runs them without failing on them.
 - The whole block misses 3,125 ps before placement by 229.8 ps at the slow corner (`make synth SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=16384`, 2,014,497 cells). All 2,048 failing endpoints are line-state flops of the four tag banks (total negative slack 290,665 ps), on one path: the miss table's refetch word through its SECDED decoder and the close and update selection to the line update that the miss table sends the tag stage. One gate on it takes 1,556 ps because it drives the update of every line before any buffer is placed, and each unit's own run timed this port only against its 781 ps budget. Registering the update in the tag stage would cut the path and add one cycle from a fill's last beat to READY (the isolated recovery figure would become about 592 against 600), and placement's buffering may close most of it, but neither was tried. This run is of the RTL as it stood before the later fixes to the front end, descriptor cache, data store, result return, fault manager, registers and miss close pick, because a run takes over three hours. The first two flat attempts did not finish ABC, the third stopped at the flow's final check on a shared control modport (since split per unit), and the fourth was stopped unfinished.
 - The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. A count of the tag stage's and data store's cycles over that test (a monitor not kept in the tree) shows every pass split into exactly four sub-passes by the data-bank rule, so an 8-quad warp takes 1,024 sub-passes. The data bank of a texel is {y[1:0], x[2]}, and the four lanes, 16 texels apart, read the same banks of four different lines. The tag banks would allow about 3.1 sub-passes per pass, so no tag-bank mapping helps. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle needs its own design and was not attempted.
 - The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. A line's last fill beat reaches a data-store read in 2 cycles (`unit:cache:fill_to_read`). A write-to-read bypass that saves one cycle was built and measured at 590 cycles, but the data store with it missed 3,125 ps by 74 ps before placement (`make synth SYNTH_TOP=abt_data`), on the fill slot input that drives all 48 RAM macros unbuffered, so it was not taken.
-- Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp, so slot reuse by later warps rests on the bound checkers in simulation. The tag proofs inject no bit errors into the counts, and `tag_refcount.sby` drives one set with one tag. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end. That is checked in simulation only, by `unit:miss:close_starvation` and by the checker's bound of 257 closes that may start while an entry waits in CLOSE. A bounded-response proof under a fair environment passed against the round-robin close pick, but it is not in `make formal` (see the next item). It also needs a gap after each descriptor or sampler AR, because the specification gives table fetches priority over line fills on AR and limits them only to 16 outstanding of each kind.
+- Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp, so slot reuse by later warps rests on the bound checkers in simulation. Their harness also drives its issue stall into the texel invalidate input, which the front end no longer reads, so these two checks never stall issue. A deeper and corrected version (credits to depth 28, through a slot's reuse) was written but not taken, because it came too late for a full CI run. The tag proofs inject no bit errors into the counts, and `tag_refcount.sby` drives one set with one tag. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end. That is checked in simulation only, by `unit:miss:close_starvation` and by the checker's bound of 257 closes that may start while an entry waits in CLOSE. A bounded-response proof under a fair environment passed against the round-robin close pick, but it is not in `make formal` (see the next item). It also needs a gap after each descriptor or sampler AR, because the specification gives table fetches priority over line fills on AR and limits them only to 16 outstanding of each kind.
 - `top:test_fault_bursts:test_fill_records_in_arrival_order` fails and is listed. LINE_BUS records of fills whose last beats arrive a cycle or two apart enter the fault queue in the order the close engine picks their entries, not in the order the beats arrived, as the specification requires. A queue of bus closes in arrival order was built and passed this test and the miss, cache and fault tests, but with it the miss table proof (`miss.sby`) failed its induction step, and a harness extended for the queue did not finish within the time limit, so the change was taken back.
 - A PENDING line whose state parity flips is not seen as PENDING by the tag stage's clear point, so a late fill could land on a reused slot. This needs two faults, which is outside the specification's fault model, as are both SECDED copies of a fill entry's slot failing at once.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
