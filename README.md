@@ -72,8 +72,7 @@ whose last line is the test count. On a clean clone on an 8-core machine the
 whole of `.ci/run` took 29 minutes (formal about 4, mutants 7, the suite
 under coverage 17) while synthesis runs and other builds shared the machine.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
-failed, but it does not
-fail CI. Every other failure does.
+failed, but it does not fail CI. Every other failure does.
 
 The memory model is cocotbext-axi's sparse memory behind our own AXI read
 responder, which adds fixed or random latency, returns bursts out of order
