@@ -329,8 +329,8 @@ module abt_regs
     read_data = '0;
     mapped = 1'b1;
     if (address >= REG_PARK_BASE && address < PARK_END) begin
-      // Park slot k: info, address low, address high, then a hole. The fields of a free
-      // slot are not reset, so they read zero.
+      // Park slot k: info, address low, address high, then a hole. A free slot's fields
+      // are not reset, so its registers are masked to zero.
       case (address[3:2])
         2'd0: begin
           read_data[4:0] = faultq.park_warp_slot[address[7:4]];
