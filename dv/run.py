@@ -84,7 +84,7 @@ def run_top(build, selected, seed, jobs, coverage=False):
                 "-O2",
                 "--x-assign", "unique",
                 "--x-initial", "unique",
-                "-j", str(os.cpu_count() or 2),
+                "-j", os.environ.get("ABT_BUILD_JOBS", str(os.cpu_count() or 2)),
                 "--public-flat-rw",
             ]
             + (["--coverage-line"] if coverage else []),
