@@ -2023,8 +2023,9 @@ uncorrectable count. From the cycle after the request the tag stage takes no
 new sub-pass and makes no lookup, and a sub-pass whose lookups are all made
 still goes on into the footprint FIFO. The clear point is the first cycle in
 which every entry written to the FIFO has retired, no entry waits in the tag
-stage's output register, no allocation is being handed to the miss table and
-no line is PENDING with good state parity. Every true reference count is zero
+stage's output register, no allocation is being handed to the miss table, no
+line is PENDING with good state parity and no line state update waits in the
+miss table's output register. Every true reference count is zero
 then, and no fill or refetch is outstanding. In the next cycle every line
 becomes INVALID, and every count, lock and kill mark is cleared, the counts
 found uncorrectable included. A sub-pass caught in the lookup stage with some

@@ -177,6 +177,18 @@ ways keep a set from locking up under the 115 or so lines that are pending or
 waiting at full fill rate. If it does lock, only the tag stage and what is
 above it stop.
 
+The miss table sends every line state change (READY or ERROR when a fill
+ends, ERROR when an entry closes on a fault, PENDING when a refetch starts)
+from an output register with one copy per tag bank, and each tag bank decodes
+its own copy into its 64 lines. Before this register the selection and the
+refetch word's SECDED decode drove the update of all 256 line states in one
+cycle, and the whole block missed its clock on that net. The tag stage now sees
+each change one cycle later, in the order the miss table made them. During
+that cycle the line is still PENDING for a fill or an entry close, and a
+refetch's line is held by the entry at the FIFO head, so neither a victim
+choice nor a clear point can touch it. The clear point also waits until the
+register is empty, and reset empties it.
+
 The fill channel carries 64 bytes per clock. With 256 cycles of memory latency
 that needs about 128 lines in flight, which is why the miss table has 128 fill
 entries and the refetch entry is extra. R beats of different IDs interleave and

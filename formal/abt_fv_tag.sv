@@ -113,11 +113,13 @@ module abt_fv_tag
 
     line.alloc_ready = alloc_ready;
     line.alloc_spare = alloc_spare;
-    line.update_valid = update_valid;
-    line.update_slot = {update_bank, SET, update_way};
-    line.update_state = update_state;
-    line.update_xlate = update_xlate;
-    line.update_data_error = update_data_error;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      line.update_valid[bank] = update_valid && update_bank == TAG_BANK_W'(bank);
+      line.update_index[bank] = {SET, update_way};
+      line.update_state[bank] = update_state;
+      line.update_xlate[bank] = update_xlate;
+      line.update_data_error[bank] = update_data_error;
+    end
     line.head_slot = '0;
     line.release_valid = pop && |fifo_line_valid[read_ptr];
     line.release_line = fifo_line_valid[read_ptr];

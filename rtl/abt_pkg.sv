@@ -59,6 +59,7 @@ package abt_pkg;
   localparam int unsigned SLOT_W = 8;
   localparam int unsigned TAG_BANKS = 4;
   localparam int unsigned TAG_BANK_W = 2;
+  localparam int unsigned TAG_INDEX_W = SLOT_W - TAG_BANK_W;
   localparam int unsigned TAG_SETS = 4;
   localparam int unsigned TAG_SET_W = 2;
   localparam int unsigned TAG_WAYS = 16;

@@ -2,57 +2,60 @@
 module abt_miss_chk
   import abt_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 arvalid,
-    input logic                                 arready,
-    input logic        [          AXI_ID_W-1:0] arid,
-    input logic        [        AXI_ADDR_W-1:0] araddr,
-    input logic        [                   7:0] arlen,
-    input logic        [                   2:0] arsize,
-    input logic        [                   1:0] arburst,
-    input logic                                 rvalid,
-    input logic                                 rready,
-    input logic        [          AXI_ID_W-1:0] rid,
-    input logic                                 rlast,
-    input logic                                 client_ar_valid,
-    input logic                                 client_ar_ready,
-    input logic        [          AXI_ID_W-1:0] client_ar_id,
-    input logic        [        AXI_ADDR_W-1:0] client_ar_addr,
-    input logic        [                   7:0] client_ar_len,
-    input logic                                 client_r_valid,
-    input logic        [                   1:0] client_r_id_top,
-    input logic                                 xlate_req_valid,
-    input logic                                 xlate_req_ready,
-    input logic        [                   7:0] xlate_req_id,
-    input logic        [             VPN_W-1:0] xlate_req_vpn,
-    input logic                                 xlate_rsp_valid,
-    input logic        [                   7:0] xlate_rsp_id,
-    input logic                                 alloc_valid,
-    input logic                                 alloc_ready,
-    input logic                                 alloc_spare,
-    input logic        [            SLOT_W-1:0] alloc_slot,
-    input logic        [      FILL_ENTRIES-1:0] entry_free,
-    input logic        [$clog2(FILL_ENTRIES):0] free_count,
-    input logic                                 update_valid,
-    input logic        [            SLOT_W-1:0] update_slot,
-    input line_state_e                          update_state,
-    input logic                                 fill_valid,
-    input logic        [            SLOT_W-1:0] fill_slot,
-    input logic                                 refetch_valid,
-    input logic                                 refetch_ready,
-    input logic        [            SLOT_W-1:0] refetch_slot,
-    input logic                                 fault_valid,
-    input logic                                 fault_ready,
-    input fault_rec_t                           fault_data,
-    input logic                                 alloc_direct,
-    input logic                                 direct_valid,
-    input logic                                 direct_go,
-    input logic                                 direct_park,
-    input logic                                 direct_meta,
-    input logic                                 burst_update,
-    input logic                                 held_valid,
-    input logic        [            SLOT_W-1:0] held_slot
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  arvalid,
+    input logic                                                  arready,
+    input logic        [          AXI_ID_W-1:0]                  arid,
+    input logic        [        AXI_ADDR_W-1:0]                  araddr,
+    input logic        [                   7:0]                  arlen,
+    input logic        [                   2:0]                  arsize,
+    input logic        [                   1:0]                  arburst,
+    input logic                                                  rvalid,
+    input logic                                                  rready,
+    input logic        [          AXI_ID_W-1:0]                  rid,
+    input logic                                                  rlast,
+    input logic                                                  client_ar_valid,
+    input logic                                                  client_ar_ready,
+    input logic        [          AXI_ID_W-1:0]                  client_ar_id,
+    input logic        [        AXI_ADDR_W-1:0]                  client_ar_addr,
+    input logic        [                   7:0]                  client_ar_len,
+    input logic                                                  client_r_valid,
+    input logic        [                   1:0]                  client_r_id_top,
+    input logic                                                  xlate_req_valid,
+    input logic                                                  xlate_req_ready,
+    input logic        [                   7:0]                  xlate_req_id,
+    input logic        [             VPN_W-1:0]                  xlate_req_vpn,
+    input logic                                                  xlate_rsp_valid,
+    input logic        [                   7:0]                  xlate_rsp_id,
+    input logic                                                  alloc_valid,
+    input logic                                                  alloc_ready,
+    input logic                                                  alloc_spare,
+    input logic        [            SLOT_W-1:0]                  alloc_slot,
+    input logic        [      FILL_ENTRIES-1:0]                  entry_free,
+    input logic        [$clog2(FILL_ENTRIES):0]                  free_count,
+    input logic                                                  update_valid,
+    input logic        [            SLOT_W-1:0]                  update_slot,
+    input line_state_e                                           update_state,
+    input logic        [         TAG_BANKS-1:0]                  line_update_valid,
+    input logic        [         TAG_BANKS-1:0][TAG_INDEX_W-1:0] line_update_index,
+    input line_state_e [         TAG_BANKS-1:0]                  line_update_state,
+    input logic                                                  fill_valid,
+    input logic        [            SLOT_W-1:0]                  fill_slot,
+    input logic                                                  refetch_valid,
+    input logic                                                  refetch_ready,
+    input logic        [            SLOT_W-1:0]                  refetch_slot,
+    input logic                                                  fault_valid,
+    input logic                                                  fault_ready,
+    input fault_rec_t                                            fault_data,
+    input logic                                                  alloc_direct,
+    input logic                                                  direct_valid,
+    input logic                                                  direct_go,
+    input logic                                                  direct_park,
+    input logic                                                  direct_meta,
+    input logic                                                  burst_update,
+    input logic                                                  held_valid,
+    input logic        [            SLOT_W-1:0]                  held_slot
 );
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned REQUESTERS = 256;
@@ -220,6 +223,23 @@ module abt_miss_chk
       (update_valid && (update_state != LINE_PENDING))
       |-> (busy_q[update_slot]
            || (refetch_open_q && update_slot == refetch_taken_slot_q && update_state == LINE_ERROR)));
+  // The line interface carries the chosen update a cycle later, in its bank's copy only
+  a_update_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |=> (line_update_valid == (TAG_BANKS'(1) << $past(
+      update_slot[SLOT_W-1-:TAG_BANK_W]
+  ))) && line_update_index[$past(
+      update_slot[SLOT_W-1-:TAG_BANK_W]
+  )] == $past(
+      update_slot[TAG_INDEX_W-1:0]
+  ) && line_update_state[$past(
+      update_slot[SLOT_W-1-:TAG_BANK_W]
+  )] == $past(
+      update_state
+  ));
+  a_update_register_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !update_valid |=> (line_update_valid == '0));
+
   a_update_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |-> (update_state != LINE_INVALID));
@@ -290,9 +310,12 @@ bind abt_miss abt_miss_chk u_chk (
     .alloc_slot(line.alloc_slot),
     .entry_free(entry_free),
     .free_count(free_count_q),
-    .update_valid(line.update_valid),
-    .update_slot(line.update_slot),
-    .update_state(line.update_state),
+    .update_valid(u_update.next_valid),
+    .update_slot(u_update.next_slot),
+    .update_state(u_update.next_state),
+    .line_update_valid(line.update_valid),
+    .line_update_index(line.update_index),
+    .line_update_state(line.update_state),
     .fill_valid(line.fill_valid),
     .fill_slot(line.fill_slot),
     .refetch_valid(line.refetch_valid),

@@ -11,8 +11,8 @@ module abt_tag_chk
     input logic                                      alloc_ready,
     input logic        [   SLOT_W-1:0]               alloc_slot,
     input logic        [LINE_VA_W-1:0]               alloc_line_va,
-    input logic                                      update_valid,
-    input line_state_e                               update_state,
+    input logic        [TAG_BANKS-1:0]               update_valid,
+    input line_state_e [TAG_BANKS-1:0]               update_state,
     input logic                                      release_valid,
     input logic        [TAG_BANKS-1:0]               release_line,
     input logic        [TAG_BANKS-1:0][  SLOT_W-1:0] release_slot,
@@ -62,9 +62,15 @@ module abt_tag_chk
     ));
   end
 
-  a_update_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid |-> (update_state != LINE_INVALID));
+  for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_update
+    a_update_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        update_valid[bank] |-> (update_state[bank] != LINE_INVALID));
+  end
+
+  // An update in the miss table's output register never lands on a cleared line
+  a_clear_no_update :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> (update_valid == '0));
 
   // Clear only with no reference outside the lookup stage and no lookup under way
   a_clear_quiet :

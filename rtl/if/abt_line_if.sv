@@ -9,49 +9,51 @@ interface abt_line_if
     /* verilator lint_on UNUSEDSIGNAL */
 );
   // Allocation of a fill by the tag stage; the slot is PENDING from this cycle
-  logic                                        alloc_valid;
-  logic                                        alloc_ready;
-  logic        [    SLOT_W-1:0]                alloc_slot;
-  logic        [ LINE_VA_W-1:0]                alloc_line_va;
+  logic                                          alloc_valid;
+  logic                                          alloc_ready;
+  logic        [    SLOT_W-1:0]                  alloc_slot;
+  logic        [ LINE_VA_W-1:0]                  alloc_line_va;
   // At least two fill entries free, so an allocation sent next cycle is taken even if
   // one is taken now
-  logic                                        alloc_spare;
+  logic                                          alloc_spare;
 
-  // State update from the miss table (READY, ERROR, or PENDING for a refetch)
-  logic                                        update_valid;
-  logic        [    SLOT_W-1:0]                update_slot;
-  line_state_e                                 update_state;
-  logic                                        update_xlate;
+  // State update from the miss table (READY, ERROR, or PENDING for a refetch). It leaves
+  // the miss table from a register with one copy per tag bank, and only the copy of the
+  // slot's bank is valid; the slot is {bank, update_index}.
+  logic        [ TAG_BANKS-1:0]                  update_valid;
+  logic        [ TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index;
+  line_state_e [ TAG_BANKS-1:0]                  update_state;
+  logic        [ TAG_BANKS-1:0]                  update_xlate;
   // ERROR because the miss entry was uncorrectable, so its quads return DATA_ERROR
-  logic                                        update_data_error;
+  logic        [ TAG_BANKS-1:0]                  update_data_error;
 
   // Head check: the data store reads the state of the head entry's lines
-  logic        [ TAG_BANKS-1:0][   SLOT_W-1:0] head_slot;
-  line_state_e [ TAG_BANKS-1:0]                head_state;
-  logic        [ TAG_BANKS-1:0]                head_state_bad;
-  logic        [ TAG_BANKS-1:0]                head_xlate;
-  logic        [ TAG_BANKS-1:0][LINE_VA_W-1:0] head_line_va;
-  logic        [ TAG_BANKS-1:0]                head_data_error;
-  logic        [ TAG_BANKS-1:0]                head_tag_bad;
+  logic        [ TAG_BANKS-1:0][     SLOT_W-1:0] head_slot;
+  line_state_e [ TAG_BANKS-1:0]                  head_state;
+  logic        [ TAG_BANKS-1:0]                  head_state_bad;
+  logic        [ TAG_BANKS-1:0]                  head_xlate;
+  logic        [ TAG_BANKS-1:0][  LINE_VA_W-1:0] head_line_va;
+  logic        [ TAG_BANKS-1:0]                  head_data_error;
+  logic        [ TAG_BANKS-1:0]                  head_tag_bad;
 
   // Reference release when the data store retires an entry
-  logic                                        release_valid;
-  logic        [ TAG_BANKS-1:0]                release_line;
-  logic        [ TAG_BANKS-1:0][   SLOT_W-1:0] release_slot;
+  logic                                          release_valid;
+  logic        [ TAG_BANKS-1:0]                  release_line;
+  logic        [ TAG_BANKS-1:0][     SLOT_W-1:0] release_slot;
 
   // Refetch of one slot after a double-bit error or a bad state
-  logic                                        refetch_valid;
-  logic                                        refetch_ready;
-  logic        [    SLOT_W-1:0]                refetch_slot;
-  logic        [ LINE_VA_W-1:0]                refetch_line_va;
+  logic                                          refetch_valid;
+  logic                                          refetch_ready;
+  logic        [    SLOT_W-1:0]                  refetch_slot;
+  logic        [ LINE_VA_W-1:0]                  refetch_line_va;
   // The line VA came from a tag with bad parity and must not be translated
-  logic                                        refetch_va_bad;
+  logic                                          refetch_va_bad;
 
   // Fill data, one 64-byte beat at a time
-  logic                                        fill_valid;
-  logic        [    SLOT_W-1:0]                fill_slot;
-  logic                                        fill_half;
-  logic        [AXI_DATA_W-1:0]                fill_data;
+  logic                                          fill_valid;
+  logic        [    SLOT_W-1:0]                  fill_slot;
+  logic                                          fill_half;
+  logic        [AXI_DATA_W-1:0]                  fill_data;
 
   modport tag(
       output alloc_valid,
@@ -60,7 +62,7 @@ interface abt_line_if
       input alloc_ready,
       input alloc_spare,
       input update_valid,
-      input update_slot,
+      input update_index,
       input update_state,
       input update_xlate,
       input update_data_error,
@@ -82,7 +84,7 @@ interface abt_line_if
       output alloc_ready,
       output alloc_spare,
       output update_valid,
-      output update_slot,
+      output update_index,
       output update_state,
       output update_xlate,
       output update_data_error,
@@ -97,6 +99,9 @@ interface abt_line_if
       output fill_data
   );
   modport data(
+      input update_valid,
+      input update_index,
+      input update_state,
       output head_slot,
       input head_state,
       input head_state_bad,
@@ -124,7 +129,7 @@ interface abt_line_if
       input alloc_ready,
       input alloc_spare,
       input update_valid,
-      input update_slot,
+      input update_index,
       input update_state,
       input update_xlate,
       input update_data_error,

@@ -401,7 +401,9 @@ module abt_miss
   );
 
   // Line state updates. The refetch's AR waits until its PENDING update has gone out, so that
-  // the refetched line can never become READY ahead of it.
+  // the refetched line can never become READY ahead of it. Every update passes the same output
+  // register, so the tag stage sees them in this order a cycle later.
+
   assign update_from_r = r_done;
 
   abt_miss_update u_update (
@@ -420,7 +422,7 @@ module abt_miss
       .refetch_slot(refetch_slot),
       .refetch_held(held_pending),
       .update_valid(line.update_valid),
-      .update_slot(line.update_slot),
+      .update_index(line.update_index),
       .update_state(line.update_state),
       .update_xlate(line.update_xlate),
       .update_data_error(line.update_data_error)

@@ -278,9 +278,8 @@ module abt_tag
     logic [INDEX_W-1:0] head_index;
     logic               release_valid;
 
-    assign bank_update[bank] = line.update_valid
-                               && line.update_slot[SLOT_W-1-:TAG_BANK_W] == TAG_BANK_W'(bank);
-    assign update_index = line.update_slot[INDEX_W-1:0];
+    assign bank_update[bank] = line.update_valid[bank];
+    assign update_index = line.update_index[bank];
     assign release_valid = line.release_valid && line.release_line[bank];
     assign release_index = line.release_slot[bank][INDEX_W-1:0];
     assign head_index = line.head_slot[bank][INDEX_W-1:0];
@@ -311,9 +310,9 @@ module abt_tag
         .alloc_va(lookup_sub_q.line_va[bank]),
         .update_valid(bank_update[bank]),
         .update_index(update_index),
-        .update_state(line.update_state),
-        .update_xlate(line.update_xlate),
-        .update_data_error(line.update_data_error),
+        .update_state(line.update_state[bank]),
+        .update_xlate(line.update_xlate[bank]),
+        .update_data_error(line.update_data_error[bank]),
         .release_valid(release_valid),
         .release_index(release_index),
         .head_index(head_index),
@@ -330,11 +329,12 @@ module abt_tag
 
   // Clear point. Lookups stop a cycle after the request, and the clear waits until
   // no entry is in the FIFO or the output register, no allocation is being handed
-  // over and no line is PENDING, so every true count is zero and no fill can land
-  // on a cleared line. A sub-pass that finished its lookups leaves first.
+  // over, no line is PENDING and no state update is in the miss table's output
+  // register, so every true count is zero and no fill can land on a cleared line.
+  // A sub-pass that finished its lookups leaves first.
   assign lookup_settled = lookup_valid_q && bank_need == '0;
   assign clear_ok = drain_q && !clear_q && fifo_empty && !out_valid_q && !alloc_valid_q
-                    && !pending_q && !lookup_settled;
+                    && !pending_q && !lookup_settled && line.update_valid == '0;
   assign locked = |(bank_lookup & ~bank_hit & ~bank_victim_found & bank_pinned);
 
   always_ff @(posedge clk) begin

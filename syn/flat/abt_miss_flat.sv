@@ -9,11 +9,11 @@ module abt_miss_flat
     input  logic        [ LINE_VA_W-1:0] alloc_line_va,
     output logic                         alloc_ready,
     output logic                         alloc_spare,
-    output logic                         update_valid,
-    output logic        [    SLOT_W-1:0] update_slot,
-    output line_state_e                  update_state,
-    output logic                         update_xlate,
-    output logic                         update_data_error,
+    output logic        [ TAG_BANKS-1:0] update_valid,
+    output logic        [ TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
+    output line_state_e [ TAG_BANKS-1:0] update_state,
+    output logic        [ TAG_BANKS-1:0] update_xlate,
+    output logic        [ TAG_BANKS-1:0] update_data_error,
     input  logic                         refetch_valid,
     input  logic        [    SLOT_W-1:0] refetch_slot,
     input  logic        [ LINE_VA_W-1:0] refetch_line_va,
@@ -85,7 +85,7 @@ module abt_miss_flat
   assign alloc_ready = line.alloc_ready;
   assign alloc_spare = line.alloc_spare;
   assign update_valid = line.update_valid;
-  assign update_slot = line.update_slot;
+  assign update_index = line.update_index;
   assign update_state = line.update_state;
   assign update_xlate = line.update_xlate;
   assign update_data_error = line.update_data_error;

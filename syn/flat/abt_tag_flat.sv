@@ -15,11 +15,11 @@ module abt_tag_flat
     output logic        [LINE_VA_W-1:0]                alloc_line_va,
     input  logic                                       alloc_ready,
     input  logic                                       alloc_spare,
-    input  logic                                       update_valid,
-    input  logic        [   SLOT_W-1:0]                update_slot,
-    input  line_state_e                                update_state,
-    input  logic                                       update_xlate,
-    input  logic                                       update_data_error,
+    input  logic        [TAG_BANKS-1:0]                update_valid,
+    input  logic        [TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
+    input  line_state_e [TAG_BANKS-1:0]                update_state,
+    input  logic        [TAG_BANKS-1:0]                update_xlate,
+    input  logic        [TAG_BANKS-1:0]                update_data_error,
     input  logic        [TAG_BANKS-1:0][   SLOT_W-1:0] head_slot,
     output line_state_e [TAG_BANKS-1:0]                head_state,
     output logic        [TAG_BANKS-1:0]                head_state_bad,
@@ -76,7 +76,7 @@ module abt_tag_flat
   assign line.alloc_ready = alloc_ready;
   assign line.alloc_spare = alloc_spare;
   assign line.update_valid = update_valid;
-  assign line.update_slot = update_slot;
+  assign line.update_index = update_index;
   assign line.update_state = update_state;
   assign line.update_xlate = update_xlate;
   assign line.update_data_error = update_data_error;

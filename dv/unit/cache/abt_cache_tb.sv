@@ -177,11 +177,20 @@ module abt_cache_tb
 
   assign line.alloc_ready = use_miss ? miss_line.alloc_ready : alloc_ready;
   assign line.alloc_spare = use_miss ? miss_line.alloc_spare : alloc_spare;
-  assign line.update_valid = use_miss ? miss_line.update_valid : update_valid;
-  assign line.update_slot = use_miss ? miss_line.update_slot : update_slot;
-  assign line.update_state = use_miss ? miss_line.update_state : line_state_e'(update_state);
-  assign line.update_xlate = use_miss ? miss_line.update_xlate : update_xlate;
-  assign line.update_data_error = use_miss ? miss_line.update_data_error : update_data_error;
+  // The bench drives one update by slot, as the copy of that slot's tag bank
+  for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_update
+    logic bench_hit;
+
+    assign bench_hit = update_valid && update_slot[SLOT_W-1-:TAG_BANK_W] == TAG_BANK_W'(bank);
+    assign line.update_valid[bank] = use_miss ? miss_line.update_valid[bank] : bench_hit;
+    assign line.update_index[bank] = use_miss ? miss_line.update_index[bank]
+                                              : update_slot[TAG_INDEX_W-1:0];
+    assign line.update_state[bank] = use_miss ? miss_line.update_state[bank]
+                                              : line_state_e'(update_state);
+    assign line.update_xlate[bank] = use_miss ? miss_line.update_xlate[bank] : update_xlate;
+    assign line.update_data_error[bank] = use_miss ? miss_line.update_data_error[bank]
+                                                   : update_data_error;
+  end
   assign line.refetch_ready = use_miss ? miss_line.refetch_ready : refetch_ready;
   assign line.fill_valid = use_miss ? miss_line.fill_valid : fill_valid;
   assign line.fill_slot = use_miss ? miss_line.fill_slot : fill_slot;

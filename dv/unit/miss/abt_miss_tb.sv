@@ -99,11 +99,23 @@ module abt_miss_tb
   assign line.alloc_line_va = alloc_line_va;
   assign alloc_ready = line.alloc_ready;
   assign alloc_spare = line.alloc_spare;
-  assign update_valid = line.update_valid;
-  assign update_slot = line.update_slot;
-  assign update_state = line.update_state;
-  assign update_xlate = line.update_xlate;
-  assign update_data_error = line.update_data_error;
+  // The bench sees the one valid bank copy of the registered update as a slot
+  always_comb begin
+    update_valid = 1'b0;
+    update_slot = '0;
+    update_state = '0;
+    update_xlate = 1'b0;
+    update_data_error = 1'b0;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      if (line.update_valid[bank]) begin
+        update_valid = 1'b1;
+        update_slot = {TAG_BANK_W'(bank), line.update_index[bank]};
+        update_state = line.update_state[bank];
+        update_xlate = line.update_xlate[bank];
+        update_data_error = line.update_data_error[bank];
+      end
+    end
+  end
   assign line.refetch_valid = refetch_valid;
   assign line.refetch_slot = refetch_slot;
   assign line.refetch_line_va = refetch_line_va;
