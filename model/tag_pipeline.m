@@ -8,12 +8,16 @@ const
   NSUB: 5;         -- sub-passes per run
   ERRS: 1;
   RETRIES: 2;
+  INVALS: 0;       -- texel cache invalidates per run (1 in the invalidate run)
 
   -- rule variants, true is the rule as fixed
   FIX_PEND_AT_DETECT: true;   -- line goes PENDING on the detecting edge
   FIX_EOQ_SIDE: true;         -- end-of-quad mark kept in the side array
   FIX_STALL_VIEW: true;       -- a stalled compare keeps its bypassed read
   FIX_BYPASS_KILL: true;      -- the bypass also carries the compare's kill marks
+  FIX_REFETCH_WATCH: true;    -- DAT waits for its refetch's PENDING to land
+  EARLY_READY: true;          -- DAT reads a line whose READY is in the update register
+  FIX_CLEAR_WAITS_UPD: true;  -- the clear point also waits for an empty update register
 
 type
   Way: 0..NWAY-1;
@@ -61,6 +65,11 @@ type
 var
   line: array [Way] of Line;
   fill: array [Ent] of record busy: boolean; way: Way; end;
+  -- line state updates in the miss table's output register, landing next clock
+  upd: array [Way] of record v: boolean; st: LState; f: Ent; end;
+  -- texel cache invalidate
+  ninval: 0..1;
+  drain: boolean;
   -- tag stage
   t2v: boolean;
   t2a: Addr;
@@ -80,6 +89,8 @@ var
   rfq: boolean;        -- refetch request not yet taken
   rfw: Way;
   hretry: 0..RETRIES;
+  watch: boolean;      -- refetch started, its PENDING not yet seen
+  watchw: Way;
   qst: Status;
   -- stream and checker
   nsub: Sub;
@@ -113,6 +124,9 @@ begin
     line[l].dbe := false;
   endfor;
   for e: Ent do fill[e].busy := false; undefine fill[e].way; endfor;
+  for w: Way do upd[w].v := false; undefine upd[w].st; undefine upd[w].f; endfor;
+  ninval := INVALS;
+  drain := false;
   t2v := false;
   undefine t2a; undefine t2eoq; undefine t2q; undefine t2view;
   for w: Way do byp[w] := false; endfor;
@@ -126,6 +140,8 @@ begin
   rfq := false;
   undefine rfw;
   hretry := 0;
+  watch := false;
+  undefine watchw;
   qst := S_OK;
   nsub := 0;
   qin := 0;
@@ -150,6 +166,15 @@ begin
   return S_OK;
 end;
 
+procedure Post(var u: array [Way] of record v: boolean; st: LState; f: Ent; end;
+               l: Way; st: LState; f: Ent);
+begin
+  assert !u[l].v "two updates of one line in one clock";
+  u[l].v := true;
+  u[l].st := st;
+  u[l].f := f;
+end;
+
 startstate "reset"
 begin
   Init();
@@ -161,6 +186,7 @@ ruleset inv: boolean; ina: Addr; ineoq: boolean; fdone: 0..3;
         rdone: boolean; x: Err; vpref: Way do
 rule "clock"
   (inv | !ineoq)
+  & (drain -> !inv)
   & (inv -> nsub < NSUB & (ineoq | nsub < NSUB-1))
   & (x = X_NONE | errs > 0)
   & (x != X_SLVERR | (fill[0].busy & (fdone = 1 | fdone = 3)))
@@ -171,6 +197,8 @@ rule "clock"
 var
   nline: array [Way] of Line;
   nfill: array [Ent] of record busy: boolean; way: Way; end;
+  nupd: array [Way] of record v: boolean; st: LState; f: Ent; end;
+  ready_now: boolean;
   view: array [Way] of View;
   hit: boolean;
   hw: Way;
@@ -190,27 +218,46 @@ var
   nfcnt: Count;
   ncnt: Count;
 begin
+  -- DAT sees its refetch's PENDING on the line
+  if watch & line[watchw].st = L_PEND then
+    watch := false;
+    undefine watchw;
+  endif;
+
   nline := line;
   nfill := fill;
   ncnt := fcnt;
 
-  -- fills and the refetch return their last beat
+  -- the update register lands on the lines at the end of this clock
+  for w: Way do
+    if upd[w].v then
+      assert !isundefined(line[w].own) & line[w].own = upd[w].f
+        "update lands on a line that was cleared or handed to another fill";
+      nline[w].st := upd[w].st;
+      nline[w].par := true;
+      if upd[w].st != L_PEND then undefine nline[w].own; endif;
+    endif;
+    nupd[w].v := false;
+    undefine nupd[w].st;
+    undefine nupd[w].f;
+  endfor;
+
+  -- fills and the refetch return their last beat; the data is written now and the
+  -- state follows from the update register, so the slot stays owned until then
   for f: FillEnt do
     if fill[f].busy & (fdone = f + 1 | fdone = 3) then
       l := fill[f].way;
       assert line[l].own = f "fill ends on a slot it does not own";
       if x = X_SLVERR & f = 0 then
         errs := errs - 1;
-        nline[l].st := L_ERR;
+        Post(nupd, l, L_ERR, f);
         Garbage(nline[l].data);
       else
-        nline[l].st := L_READY;
+        Post(nupd, l, L_READY, f);
         nline[l].data.ok := true;
         nline[l].data.a := line[l].tag;
       endif;
-      nline[l].par := true;
       nline[l].dbe := false;
-      undefine nline[l].own;
       nfill[f].busy := false;
       undefine nfill[f].way;
     endif;
@@ -218,12 +265,10 @@ begin
   if fill[NFILL].busy & rdone then
     l := fill[NFILL].way;
     assert line[l].own = NFILL "refetch ends on a slot it does not own";
-    nline[l].st := L_READY;
+    Post(nupd, l, L_READY, NFILL);
     nline[l].data.ok := true;
     nline[l].data.a := line[l].tag;
-    nline[l].par := true;
     nline[l].dbe := false;
-    undefine nline[l].own;
     nfill[NFILL].busy := false;
     undefine nfill[NFILL].way;
   endif;
@@ -233,8 +278,7 @@ begin
     assert !fill[NFILL].busy "second refetch while one is in flight";
     nfill[NFILL].busy := true;
     nfill[NFILL].way := rfw;
-    nline[rfw].st := L_PEND;
-    nline[rfw].par := true;
+    Post(nupd, rfw, L_PEND, NFILL);
     Garbage(nline[rfw].data);
     nline[rfw].dbe := false;
     nline[rfw].own := NFILL;
@@ -265,11 +309,14 @@ begin
           assert !fill[NFILL].busy & !nfill[NFILL].busy "second refetch while one is in flight";
           nfill[NFILL].busy := true;
           nfill[NFILL].way := l;
-          nline[l].st := L_PEND;
-          nline[l].par := true;
+          Post(nupd, l, L_PEND, NFILL);
           Garbage(nline[l].data);
           nline[l].dbe := false;
           nline[l].own := NFILL;
+          if FIX_REFETCH_WATCH then
+            watch := true;
+            watchw := l;
+          endif;
         else
           rfq := true;
           rfw := l;
@@ -310,7 +357,7 @@ begin
 
   -- DAT read stage at the read pointer
   d1go := false;
-  if !rewind & (rd = 0 | retire) then
+  if !rewind & !watch & (rd = 0 | retire) then
     if rd = 0 then ncnt := 0; else ncnt := 1; endif;
     if ncnt < fcnt then
       e := fifo[ncnt];
@@ -320,20 +367,25 @@ begin
           assert !fill[NFILL].busy & !nfill[NFILL].busy "second refetch while one is in flight";
           nfill[NFILL].busy := true;
           nfill[NFILL].way := l;
-          nline[l].st := L_PEND;
-          nline[l].par := true;
+          Post(nupd, l, L_PEND, NFILL);
           Garbage(nline[l].data);
           nline[l].dbe := false;
           nline[l].own := NFILL;
           hbad := false;
+          if FIX_REFETCH_WATCH then
+            watch := true;
+            watchw := l;
+          endif;
         endif;
       elsif x = X_STATE & line[l].st != L_INV then
         errs := errs - 1;
         nline[l].par := false;
         hbad := true;
-      elsif line[l].par & (line[l].st = L_READY | line[l].st = L_ERR) then
+      elsif line[l].par & (line[l].st = L_READY | line[l].st = L_ERR
+                           | (EARLY_READY & line[l].st = L_PEND & upd[l].v & upd[l].st = L_READY)) then
         d1go := true;
-        if x = X_DBE & line[l].st = L_READY then
+        ready_now := line[l].st = L_READY | line[l].st = L_PEND;
+        if x = X_DBE & ready_now then
           errs := errs - 1;
           nline[l].dbe := true;
         endif;
@@ -473,8 +525,40 @@ begin
 
   line := nline;
   fill := nfill;
+  upd := nupd;
 endrule;
 endruleset;
+
+-- Asked only while a fill or an update is in flight, the window this checks
+rule "texel cache invalidate"
+  ninval > 0 & !drain
+  & (exists w: Way do line[w].st = L_PEND | upd[w].v endexists)
+==>
+  drain := true;
+  ninval := 0;
+endrule;
+
+-- The clear point waits for an empty FIFO, an idle tag stage and data store,
+-- no PENDING line and, when fixed, an empty update register.
+rule "clear point"
+  drain & fcnt = 0 & !t2v & !d2v & !watch
+  & (forall w: Way do line[w].st != L_PEND endforall)
+  & (FIX_CLEAR_WAITS_UPD -> forall w: Way do !upd[w].v endforall)
+==>
+  for w: Way do
+    ClearLine(w);
+    Garbage(line[w].data);
+    line[w].dbe := false;
+  endfor;
+  for w: Way do byp[w] := false; endfor;
+  drain := false;
+endrule;
+
+rule "reset with an update in flight"
+  exists w: Way do upd[w].v endexists
+==>
+  Init();
+endrule;
 
 rule "run complete, start again"
   nsub = NSUB & qout = qin & fcnt = 0 & !t2v
@@ -489,6 +573,11 @@ invariant "entry line holds its address"
 
 invariant "reference count matches the FIFO"
   forall l: Way do line[l].ref = Refs(l) endforall;
+
+invariant "an update in the register belongs to its line's owner"
+  forall w: Way do
+    !upd[w].v | (!isundefined(line[w].own) & line[w].own = upd[w].f)
+  endforall;
 
 invariant "PENDING line has an owner"
   forall l: Way do line[l].st != L_PEND | !isundefined(line[l].own) | rfq endforall;
