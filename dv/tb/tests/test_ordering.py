@@ -1,4 +1,4 @@
-"""Result order of one shader warp id across a park, fills in flight, and reset with many fills outstanding."""
+"""Result order of one shader warp id across a park, 128 fills in flight, and reset with 128 fills outstanding."""
 import random
 
 import cocotb
@@ -6,13 +6,25 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from model.sample import SAMPLE_LOD
 from model.texture import RGBA8, Descriptor, Sampler
-from tmu_env.env import REG_PARK_CMD, REG_PARK_VALID, REG_STATUS, start_env
+from tmu_env.env import (
+    REG_PARK_CMD,
+    REG_PARK_VALID,
+    REG_PERF_MISSES,
+    REG_PERF_QUADS,
+    REG_PERF_RBEATS,
+    REG_STATUS,
+    start_env,
+)
 from tmu_env.inject import TIMING, texel_quad
 from tmu_env.mmu import PAGE_64K
 from tmu_env.stimulus import warp
 
 PARK_REPLAY = 1
 LINE_FILL_IDS = 128
+# six warps of four fresh lines per quad ask for 192 fills
+FILL_WARPS = 6
+AFTER_RESET_WARPS = 4
+HOLD_LIMIT = 2000
 
 
 @cocotb.test()
@@ -63,49 +75,93 @@ def distinct_line_quads(desc, count, rng):
     return quads
 
 
+def fills_by_reason(memory, reason):
+    return [fills for _, fills, why in memory.hold_log if why == reason]
+
+
+async def fills_env(dut, seed, warps):
+    """Quads on fresh lines, four lines to a quad, with the L2 model holding every line fill."""
+    rng = random.Random(seed)
+    desc = Descriptor(fmt=RGBA8, width=1024, height=512)
+    env = await start_env(dut, [desc], [Sampler()], seed=seed, page=PAGE_64K, **TIMING)
+    quads = distinct_line_quads(desc, 8 * warps, rng)
+    return env, desc, quads
+
+
 @cocotb.test()
 async def test_fills_outstanding(dut):
-    """Misses on fresh lines with a 256-cycle memory: the number of line fills in flight at once."""
-    rng = random.Random(502)
-    desc = Descriptor(fmt=RGBA8, width=1024, height=512)
-    env = await start_env(dut, [desc], [Sampler()], seed=502, page=PAGE_64K, **TIMING)
-    quads = distinct_line_quads(desc, 8 * 64, rng)
-    for number in range(64):
+    """The L2 model answers no line fill until 128 are outstanding: exactly 128 fills go out, one per ARID."""
+    env, _, quads = await fills_env(dut, 502, FILL_WARPS)
+    env.memory.hold_line_fills(LINE_FILL_IDS, limit=HOLD_LIMIT)
+    for number in range(FILL_WARPS):
         env.send_warp(warp(number, quads[8 * number : 8 * number + 8]))
-    await env.wait_done(200000)
-    env.check()
-    fills = env.memory.max_fills
-    dut._log.info(f"METRIC max_fills_outstanding={fills} (ARIDs used {len({a for _, a, _, _ in env.memory.ar_log if a < 0x80})})")
-    print(f"METRIC max_fills_outstanding={fills}")
-    assert fills <= LINE_FILL_IDS
+    await env.wait_done(40000)
+    await env.finish()
+    memory = env.memory
+    reached = fills_by_reason(memory, "reached")
+    arids = {arid for _, arid, _, _ in memory.ar_log if arid < 0x80}
+    lines = {va for beat in env.driver.sent for va in beat.prediction.lines}
+    misses = await env.read(REG_PERF_MISSES)
+    beats = await env.read(REG_PERF_RBEATS)
+    dut._log.info(f"METRIC max_fills_outstanding={memory.max_fills} (hold {memory.hold_log}, {len(arids)} ARIDs used)")
+    dut._log.info(f"PERF_MISSES {misses} for {len(lines)} lines, PERF_RBEATS {beats} for {memory.r_beats} R beats")
+    print(f"METRIC max_fills_outstanding={memory.max_fills}")
+    assert reached == [LINE_FILL_IDS], f"line fills outstanding while the L2 model held them: {memory.hold_log}"
+    assert memory.max_fills == LINE_FILL_IDS, f"{memory.max_fills} line fills in flight at most, expected {LINE_FILL_IDS}"
+    assert arids == set(range(LINE_FILL_IDS)), f"ARIDs of line fills {sorted(arids)}"
+    assert misses == len(lines), f"PERF_MISSES {misses} for {len(lines)} distinct lines"
+    assert beats == memory.r_beats, f"PERF_RBEATS {beats}, {memory.r_beats} R beats"
 
 
 @cocotb.test()
 async def test_reset_many_fills(dut):
-    """Reset with as many fills outstanding as the traffic reaches, then clean traffic from the reset state."""
-    rng = random.Random(503)
-    desc = Descriptor(fmt=RGBA8, width=1024, height=512)
-    env = await start_env(dut, [desc], [Sampler()], seed=503, page=PAGE_64K, **TIMING)
-    quads = distinct_line_quads(desc, 8 * 64, rng)
-    for number in range(40):
+    """A one-cycle reset with 128 line fills outstanding, then the same and new lines from the reset state."""
+    env, _, quads = await fills_env(dut, 503, FILL_WARPS + AFTER_RESET_WARPS)
+    memory = env.memory
+    memory.hold_line_fills(LINE_FILL_IDS, limit=HOLD_LIMIT, release=False)
+    for number in range(FILL_WARPS):
         env.send_warp(warp(number, quads[8 * number : 8 * number + 8]))
-    peak = 0
-    for _ in range(3000):
+    for _ in range(4 * HOLD_LIMIT):
         await RisingEdge(dut.clk)
-        fills = sum(1 for burst in env.memory.pending if burst.arid < 0x80)
-        peak = max(peak, fills)
-        if fills >= 120 or (peak and fills < peak - 8):
+        if memory.hold_log:
             break
-    dut._log.info(f"METRIC fills_at_reset={fills} (peak {peak}, {len(env.mmu.pending)} walks outstanding)")
+    fills = memory.line_fills_pending()
+    # a few cycles more, so that the block can try a 129th fill before the reset
+    await ClockCycles(dut.clk, 16)
+    dut._log.info(f"METRIC fills_at_reset={fills} (hold {memory.hold_log}, {len(env.mmu.pending)} walks outstanding)")
     print(f"METRIC fills_at_reset={fills}")
-    assert fills >= 32, f"only {fills} fills outstanding before the reset"
-    await env.reset(cycles=6)
-    await ClockCycles(dut.clk, 20)
-    assert (await env.read(REG_STATUS)) & 1, "not idle after reset"
+    assert memory.hold_log and memory.hold_log[0][2] == "reached", f"the L2 model's hold ended {memory.hold_log}"
+    assert memory.line_fills_pending() == LINE_FILL_IDS, f"{memory.line_fills_pending()} fills outstanding at the reset"
+
+    # the L2 model drops its bursts with the reset, so no R beat of a request from before it arrives
+    await env.reset(cycles=1)
+    reset_cycle = env.clock.now
+    ars = len(memory.ar_log)
+    rbeats = memory.r_beats
+    assert not memory.pending, f"{len(memory.pending)} bursts left in the L2 model after the reset"
+    await ClockCycles(dut.clk, 40)
+    status = await env.read(REG_STATUS)
+    assert status == 1, f"STATUS {status:#x} after the reset, expected IDLE alone"
+    assert len(memory.ar_log) == ars, "AR issued after the reset before any request"
+    counts = [await env.read(address) for address in (REG_PERF_QUADS, REG_PERF_MISSES, REG_PERF_RBEATS)]
+    assert counts == [0, 0, 0], f"PERF_QUADS, PERF_MISSES, PERF_RBEATS after the reset {counts}"
+
+    # the lines that were PENDING at the reset come first, then fresh ones
     await env.start_tables()
     await env.set_counts(1, 1)
-    follow = distinct_line_quads(desc, 8 * 64, random.Random(504))[: 8 * 24]
-    for number in range(24):
+    follow = quads
+    for number in range(len(follow) // 8):
         env.send_warp(warp(number, follow[8 * number : 8 * number + 8]))
-    await env.wait_done(200000)
-    env.check()
+    await env.wait_done(40000)
+    await env.finish()
+    completed = [(cycle, arid) for cycle, arid, _, _ in memory.completed if cycle > reset_cycle]
+    for cycle, arid in completed:
+        issued = [c for c, a, _, _ in memory.ar_log[ars:] if a == arid and c < cycle]
+        assert issued, f"burst ID {arid:#x} completed at cycle {cycle} without an AR after the reset"
+    lines = {va for beat in env.driver.sent[-len(follow):] for va in beat.prediction.lines}
+    misses = await env.read(REG_PERF_MISSES)
+    beats = await env.read(REG_PERF_RBEATS)
+    fill_ars = sum(1 for _, arid, _, _ in memory.ar_log[ars:] if arid < 0x80)
+    dut._log.info(f"after the reset: {fill_ars} fills, {len(lines)} lines, PERF_MISSES {misses}, PERF_RBEATS {beats}")
+    assert misses == len(lines) == fill_ars, f"PERF_MISSES {misses}, {fill_ars} fills for {len(lines)} lines"
+    assert beats == memory.r_beats - rbeats, f"PERF_RBEATS {beats}, {memory.r_beats - rbeats} R beats after the reset"

@@ -53,6 +53,12 @@ class L2Memory(Memory):
         self.cycles = 0
         self.protocol_errors = []
         self.listeners = []
+        # line fills held back until this many are outstanding, see hold_line_fills
+        self.hold_target = None
+        self.hold_release = True
+        self.hold_limit = 0
+        self.hold_log = []
+        self.last_ar_cycle = 0
         dut.m_axi_arready.value = 0
         dut.m_axi_rvalid.value = 0
         dut.m_axi_rid.value = 0
@@ -65,6 +71,37 @@ class L2Memory(Memory):
     def reset(self):
         self.pending.clear()
         self.outstanding = 0
+
+    def hold_line_fills(self, target, limit=2000, release=True):
+        """Answers no line fill (ARID 0x00 to 0x7F) until target fills are outstanding.
+
+        Descriptor and sampler fetches and the refetch are answered as usual. The hold
+        ends when the target is reached (unless release is False), when no AR has come
+        for limit cycles, or at a reset. Each end is logged as (cycle, fills, reason).
+        """
+        self.hold_target = target
+        self.hold_release = release
+        self.hold_limit = limit
+        self.last_ar_cycle = self.clock.now
+
+    def line_fills_pending(self):
+        return sum(1 for burst in self.pending if burst.arid < 0x80)
+
+    def _end_hold(self, reason):
+        self.hold_log.append((self.clock.now, self.line_fills_pending(), reason))
+        self.hold_target = None
+
+    def _update_hold(self):
+        if self.hold_target is None:
+            return
+        fills = self.line_fills_pending()
+        if fills >= self.hold_target:
+            if not self.hold_log or self.hold_log[-1][2] != "reached":
+                self.hold_log.append((self.clock.now, fills, "reached"))
+            if self.hold_release:
+                self.hold_target = None
+        elif self.clock.now - self.last_ar_cycle > self.hold_limit:
+            self._end_hold("timed out")
 
     def failed_bursts(self, line_fills):
         """Completed bursts that ended in an error, line fills or table fetches, in completion order."""
@@ -101,6 +138,8 @@ class L2Memory(Memory):
                     self.publish("reset", None)
                 self.pending.clear()
                 self.outstanding = 0
+                if self.hold_target is not None:
+                    self._end_hold("reset")
             if not in_reset and dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
                 self._accept_ar()
             ready = 0 if in_reset else int(self.rng.random() < self.arready_chance)
@@ -122,6 +161,7 @@ class L2Memory(Memory):
         burst = Burst(arid, addr, beats, size, self.clock.now + delay, resp=self._resp_for(addr))
         self.pending.append(burst)
         self.ar_log.append((self.clock.now, arid, addr, beats))
+        self.last_ar_cycle = self.clock.now
         self.publish("ar", burst)
         self.outstanding += 1
         self.max_outstanding = max(self.max_outstanding, self.outstanding)
@@ -150,6 +190,8 @@ class L2Memory(Memory):
             if burst.arid in seen:
                 continue
             seen.add(burst.arid)
+            if self.hold_target is not None and burst.arid < 0x80:
+                continue
             if burst.ready_cycle <= now:
                 eligible.append(burst)
         return eligible
@@ -179,6 +221,7 @@ class L2Memory(Memory):
                     current = None
                 elif self.interleave:
                     current = None
+            self._update_hold()
             if current is None:
                 eligible = self._eligible()
                 if eligible:
