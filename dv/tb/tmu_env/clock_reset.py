@@ -13,9 +13,12 @@ async def start_clock(dut):
     await RisingEdge(dut.clk)
 
 
-async def reset(dut, cycles=8):
+async def reset(dut, cycles=8, on_release=None):
+    """on_release runs after the last edge that samples rst_n low, so flops it writes keep their value."""
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, cycles)
+    if on_release is not None:
+        on_release()
     dut.rst_n.value = 1
     await RisingEdge(dut.clk)
 

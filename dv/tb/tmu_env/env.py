@@ -165,12 +165,12 @@ class TmuEnv(uvm_env):
         if enable:
             await self.write(REG_CTRL, 1)
 
-    async def reset(self, cycles=8):
+    async def reset(self, cycles=8, on_release=None):
         self.coverage.reset_seen()
         self.driver.reset()
         self.monitor.reset()
         self.monitor.advertise = 0
-        await reset(self.dut, cycles)
+        await reset(self.dut, cycles, on_release)
         self.credit_edges = []
         cocotb.start_soon(self._credit_window(self.credit_edges))
         self.scoreboard.reset()
