@@ -1,39 +1,52 @@
-"""Fills outstanding, page walks, out-of-order fills and invalidates."""
+"""Walks outstanding, page sizes, out-of-order fills and invalidates."""
 import random
 
 import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from model.sample import SAMPLE_LOD
 from model.texture import RGBA8, RGBA16F, Descriptor, Sampler
-from tmu_env.env import REG_INVALIDATE, REG_PERF_MISSES, REG_PERF_RBEATS, REG_STATUS, start_env
+from tmu_env.env import REG_INVALIDATE, REG_STATUS, start_env
 from tmu_env.mmu import PAGE_4K, PAGE_64K
-from tmu_env.stimulus import run_quads
+from tmu_env.stimulus import beat, run_quads
+
+WALK_IDS = 8
+WALK_PAGES = 12
+HELD = 10**6
+HOLD_LIMIT = 2000
 
 
 @cocotb.test()
-async def test_many_fills_outstanding(dut):
-    """Quads whose lanes all miss on distinct lines, with a 256-cycle memory latency."""
-    rng = random.Random(41)
-    env = await start_env(dut, seed=41, latency=256, jitter=0, interleave=False, buffer_depth=64, watchdog_cycles=4000)
-    desc = env.layout.place_texture(Descriptor(fmt=RGBA8, width=1024, height=512))
-    env.layout.write_descriptor(0, desc)
-    env.layout.write_sampler(0, Sampler())
-    await env.set_counts(1, 1)
-    # 128 tiles across by 128 down; every lane gets a tile of its own
-    tiles = rng.sample(range(128 * 128), 4 * 8 * 40)
-    quads = []
-    for start in range(0, len(tiles), 4):
-        s = [((tile % 128) * 8 + 4) / 1024 for tile in tiles[start : start + 4]]
-        t = [((tile // 128) * 4 + 2) / 512 for tile in tiles[start : start + 4]]
-        quads.append(dict(op=SAMPLE_LOD, s=s, t=t))
-    await run_quads(env, quads)
-    misses = await env.read(REG_PERF_MISSES)
-    beats = await env.read(REG_PERF_RBEATS)
-    dut._log.info(f"METRIC max_fills_outstanding={env.memory.max_fills}")
-    dut._log.info(f"PERF_MISSES {misses}, PERF_RBEATS {beats}, AR {len(env.memory.ar_log)}, R beats {env.memory.r_beats}")
-    assert misses == len(tiles), f"PERF_MISSES {misses} for {len(tiles)} distinct lines"
-    assert beats == env.memory.r_beats, f"PERF_RBEATS {beats}, {env.memory.r_beats} R beats"
-    assert env.memory.max_fills <= 128
+async def test_walks_outstanding(dut):
+    """The MMU model answers no walk until eight are outstanding: exactly eight go out, one per walk id."""
+    desc = Descriptor(fmt=RGBA8, width=256, height=256)
+    env = await start_env(dut, [desc], [Sampler()], seed=45, watchdog_cycles=6000)
+    # a row of 8x4 tiles of this texture is one 4 KiB page, so quads four texel rows apart walk pages of their own
+    quads = [dict(op=SAMPLE_LOD, s=[(8 * n + 0.5) / 256] * 4, t=[(4 * 5 * n + 0.5) / 256] * 4) for n in range(WALK_PAGES)]
+    pages = {env.model.predict(beat(0, 0, **quad)).lines[0] >> 12 for quad in quads}
+    assert len(pages) == WALK_PAGES, f"{len(pages)} pages for {WALK_PAGES} quads"
+    mmu = env.mmu
+    mmu.latency = HELD
+    walks = len(mmu.walk_log)
+    env.send_quads(quads)
+    quiet = 0
+    while quiet < HOLD_LIMIT and len(mmu.pending) < WALK_IDS:
+        count = len(mmu.walk_log)
+        await RisingEdge(dut.clk)
+        quiet = quiet + 1 if len(mmu.walk_log) == count else 0
+    await ClockCycles(dut.clk, 32)
+    held = sorted(walk.walk_id for walk in mmu.pending)
+    dut._log.info(f"METRIC max_walks_outstanding={mmu.max_outstanding} (walk ids held {held})")
+    print(f"METRIC max_walks_outstanding={mmu.max_outstanding}")
+    for walk in mmu.pending:
+        walk.ready_cycle = env.clock.now
+    mmu.latency = 30
+    await env.wait_done(20000)
+    await env.finish()
+    walked = {vpn for _, _, vpn in mmu.walk_log[walks:]}
+    assert held == list(range(WALK_IDS)), f"walk ids outstanding while the MMU model held them: {held}"
+    assert mmu.max_outstanding == WALK_IDS, f"{mmu.max_outstanding} walks in flight at most, expected {WALK_IDS}"
+    assert walked == pages, f"{len(walked)} pages walked for {len(pages)} pages used"
 
 
 @cocotb.test()
