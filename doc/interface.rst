@@ -820,8 +820,9 @@ then carried out as described under fault parking.
    * - 2
      - TAG_PARITY
      - line lookup that found a way of its set with bad tag, valid or state
-       parity (one per line, up to four per sub-pass), and head check whose
-       refetch or fault record cannot use the failing line's tag
+       parity (one per line, up to four per sub-pass), and failing head check
+       (double-bit error or bad state) whose retranslated refetch or fault
+       record needs the line's tag and finds its parity bad
    * - 3
      - STATE_PARITY
      - line of a failing footprint FIFO head check found with bad state
@@ -863,7 +864,9 @@ then carried out as described under fault parking.
    * - 12
      - REFETCH
      - line refetch that marked its line PENDING (a refetch that loses its
-       own request word before that is not counted)
+       own request word before that is not counted). Only a double-bit error
+       or a bad state found by a head check starts a refetch, so REFETCH never
+       exceeds DATA_DBE plus STATE_PARITY
    * - 13
      - META_ERROR
      - line whose reference count is first found uncorrectable since the last
@@ -1994,6 +1997,47 @@ entry retires it with DATA_ERROR for its quad. The line stays as it is, so a
 later quad that reads it can refetch it again. A quad whose refetch ends in a
 bus error returns BUS_ERROR, and one whose translation faults on a retranslated
 refetch is a faulted quad.
+
+A refetch has exactly two causes, a double-bit error in a word of the head
+entry and a bad state parity on one of its lines. A bad state is refetched
+whatever the line's state was meant to be, so an ERROR line whose state parity
+goes bad is fetched again and its quads return OK if the memory now answers
+OKAY, and a line whose walk faulted is translated again. Each detection
+counts DATA_DBE or STATE_PARITY, and each refetch that marks its line PENDING
+counts REFETCH.
+
+A bad tag parity is never a cause. A refetch rewrites the data and the state
+but not the tag, so it could not repair the tag, and every quad that holds the
+line would only spend its two refetches on it. The head check therefore takes
+a line with good state and good data as it stands even when its tag parity is
+bad: a READY line is read, and an ERROR line gives its quads their error
+status. The bad way is found by the next lookup of its set, which counts
+TAG_PARITY and misses. The head check itself counts TAG_PARITY only when a
+failing check (a double-bit error or a bad state) needs the tag, to translate
+its refetch again or to name the line in a record.
+
+.. list-table:: Refetch causes
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Found by the head check
+     - Refetch
+     - Counters
+   * - double-bit error in a READY line
+     - from the recorded PA
+     - DATA_DBE, REFETCH
+   * - bad state parity on a READY or ERROR line
+     - from the recorded PA, once no fill owns the slot
+     - STATE_PARITY, REFETCH
+   * - bad state parity on a line whose walk faulted
+     - translated again from the tag
+     - STATE_PARITY, REFETCH
+   * - third detection on one entry
+     - none, the entry retires
+     - DATA_DBE or STATE_PARITY
+   * - bad tag parity alone, on any line
+     - none
+     - none
 
 Reference counts and miss entries
 ---------------------------------
