@@ -40,7 +40,8 @@ module therefore each get their own hierarchy.
        returns result credits at the configured rate.
    * - ``L2Responder``
      - AXI read slave with latency, reordering, interleaving and injected
-       SLVERR or DECERR ranges, over a cocotbext-axi memory
+       SLVERR or DECERR ranges, over a cocotbext-axi memory. It can hold
+       back every line fill until a given number are outstanding.
    * - ``MmuResponder``
      - walk responder with 4 KiB and 64 KiB pages and fault codes
    * - ``ApbAgent``
@@ -162,7 +163,9 @@ the last act of a test is counted.
        ``test_dsc_meta``
      - ``inject`` (RAM and flop errors), ``counter``, ``resource``
    * - ``test_memory``, ``test_perf``
-     - ``invalidate``, ``resource/fills_128``, ``credits``
+     - ``invalidate``, ``credits``
+   * - ``test_counter_limits``, ``test_refetch``
+     - ``counter``, ``inject`` (data-store, state and tag errors)
    * - ``test_reset``
      - ``reset``, ``credits``
    * - ``test_cover``
@@ -204,7 +207,9 @@ matches it against the records the model made for results, one per failing
 line fill and one per park it saw, in order within each unit. It compares the
 error counters that the run decides exactly (BUS_ERROR, XLATE_FAULT,
 DESC_ERROR, FAULTQ_OVERFLOW, and zero for errors it did not inject),
-PERF_QUADS and PERF_RBEATS, and bounds REFETCH by DATA_DBE and STATE_PARITY.
+PERF_QUADS and PERF_RBEATS. REFETCH must lie between the number of refetch
+ARs (ARID 0x80) and DATA_DBE plus STATE_PARITY, because only those two errors
+start a refetch and a refetch is counted before its AR goes out.
 A later beat of a parked warp can make its descriptor cache record before the
 park and again when it is issued after a REPLAY, so such records are accepted
 on top of the expected ones. Record and counter mismatches are collected and
@@ -298,6 +303,57 @@ memory and walk timing.
    * - eight failing fills whose last beats interleave on the R channel, so
        their records must enter the queue in the order those beats arrived
      - ``test_fault_bursts:test_fill_records_in_arrival_order``
+
+Limits and refetch causes
+=========================
+
+A capacity is checked at its figure, not only below it. The L2 model holds
+every line fill, or the MMU model every walk, until the specification's number
+is outstanding, and the test fails when the hold ends without reaching it or
+when one more goes out. Counters are taken to their limits by writing the
+counter flops: the performance counters at any time, the error counters in the
+cycle that leaves reset, because their bound checker flags any other jump.
+Every refetch cause of the data store errors section of the interface
+specification has a directed test that checks the refetch AR, every error
+counter and every result.
+
+.. list-table:: Limits, refetch causes and their tests
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Case
+     - Test
+   * - exactly 128 line fills outstanding, one per ARID 0x00 to 0x7F, with
+       192 asked for, then PERF_MISSES and PERF_RBEATS against the lines and
+       the R channel
+     - ``top:test_ordering:test_fills_outstanding``
+   * - a one-cycle reset with 128 line fills outstanding, then the same lines
+       and new ones from the reset state, with no burst from before the reset
+       answered after it
+     - ``top:test_ordering:test_reset_many_fills``
+   * - exactly eight walks outstanding, one per walk id
+     - ``top:test_memory:test_walks_outstanding``
+   * - DESC_ERROR stopped at 0xFFFF_FFFF still sets COUNTER_CHANGED and irq
+       when enabled, and nothing when not, and counts again after a clear
+     - ``top:test_counter_limits:test_error_counter_saturates``
+   * - DATA_SBE one below the limit takes two events in one cycle and stops
+     - ``top:test_counter_limits:test_error_counter_saturates_in_one_step``
+   * - every performance counter wraps, PERF_HITS and PERF_MISSES by four in
+       one cycle
+     - ``top:test_counter_limits:test_perf_counters_wrap``
+   * - double-bit error in a READY line
+     - ``top:test_refetch:test_refetch_double_bit``
+   * - bad state parity on a READY line
+     - ``top:test_refetch:test_refetch_state_parity``
+   * - bad state parity on an ERROR line after SLVERR, memory repaired
+     - ``top:test_refetch:test_refetch_bus_error_line_state_parity``
+   * - bad state parity on a line whose walk faulted, page mapped since
+     - ``top:test_refetch:test_refetch_faulted_line_state_parity``
+   * - bad tag parity on an ERROR line at the FIFO head (no refetch)
+     - ``top:test_refetch:test_no_refetch_bus_error_line_tag_parity``
+   * - bad tag parity on a READY line at the FIFO head (no refetch), then the
+       lookup that finds it
+     - ``top:test_refetch:test_no_refetch_ready_line_tag_parity``
 
 Specification checks
 ====================

@@ -394,6 +394,7 @@ class Soak:
         self.commanded = {}
         self.injected = dict(sbe=0, dbe=0, tag=0, state=0)
         self.state_flip_log = []
+        self.tag_flip_log = []
         self.overflow_seen = 0
         if env is None:
             return
@@ -566,7 +567,9 @@ class Soak:
                 self.injected[kind] += 1
                 self.tally[kind] += 1
             elif kind == "tag":
-                flip_tag_parity(dut, self.rng.randrange(self.banks), self.rng.randrange(LINES_PER_TAG_BANK))
+                bank, line = self.rng.randrange(self.banks), self.rng.randrange(LINES_PER_TAG_BANK)
+                flip_tag_parity(dut, bank, line)
+                self.tag_flip_log.append((self.env.clock.now, bank, line))
                 self.injected["tag"] += 1
                 self.tally["tag_flips"] += 1
             else:
@@ -756,13 +759,15 @@ class Soak:
         where = f"checkpoint {self.tally['checkpoints']} at cycle {env.clock.now}"
         if wrong:
             self.findings.append(f"{where}: ERR_COUNT n: (read, expected) {wrong}")
+        # only a double-bit error or a bad state starts a refetch, and every refetch AR was counted before it went out
         detections = counts[CNT_DATA_DBE] + counts[CNT_STATE_PARITY]
         refetches = counts[CNT_REFETCH]
-        if not (refetches <= detections and (refetches > 0 or detections == 0)):
-            ars = [(cycle, hex(addr)) for cycle, arid, addr, _ in env.memory.ar_log if arid == 0x80 and cycle >= epoch["cycle"]]
+        ars = [(cycle, hex(addr)) for cycle, arid, addr, _ in env.memory.ar_log if arid == 0x80 and cycle >= epoch["cycle"]]
+        if not (len(ars) <= refetches <= detections and (refetches > 0 or detections == 0)):
             self.findings.append(
                 f"{where}: REFETCH {refetches} for {counts[CNT_DATA_DBE]} DATA_DBE and"
-                f" {counts[CNT_STATE_PARITY]} STATE_PARITY, refetch AR (cycle, PA) {ars}, state flips at {self.state_flip_log}"
+                f" {counts[CNT_STATE_PARITY]} STATE_PARITY, refetch AR (cycle, PA) {ars}, state flips at {self.state_flip_log},"
+                f" tag flips at {self.tag_flip_log}"
             )
         self.last_counts = counts
 
