@@ -1,4 +1,4 @@
-"""Result order of one shader warp id across a park, 128 fills in flight, and reset with 128 fills outstanding."""
+"""Result order of one shader warp id across a park, 128 fills in flight, and reset with 128 fills and a refetch outstanding."""
 import random
 
 import cocotb
@@ -13,9 +13,10 @@ from tmu_env.env import (
     REG_PERF_QUADS,
     REG_PERF_RBEATS,
     REG_STATUS,
+    err_count,
     start_env,
 )
-from tmu_env.inject import TIMING, texel_quad
+from tmu_env.inject import ALL_WORDS, REFETCH_ID, TIMING, DataStore, Line, run_warp, texel_quad
 from tmu_env.mmu import PAGE_64K
 from tmu_env.stimulus import warp
 
@@ -25,6 +26,7 @@ LINE_FILL_IDS = 128
 FILL_WARPS = 6
 AFTER_RESET_WARPS = 4
 HOLD_LIMIT = 2000
+ERR_COUNTERS = 14
 
 
 @cocotb.test()
@@ -115,23 +117,37 @@ async def test_fills_outstanding(dut):
 
 @cocotb.test()
 async def test_reset_many_fills(dut):
-    """A one-cycle reset with 128 line fills outstanding, then the same and new lines from the reset state."""
-    env, _, quads = await fills_env(dut, 503, FILL_WARPS + AFTER_RESET_WARPS)
+    """A one-cycle reset with 128 line fills and a refetch outstanding, then the same and new lines from the reset state."""
+    rng = random.Random(503)
+    desc = Descriptor(fmt=RGBA8, width=1024, height=512)
+    small = Descriptor(fmt=RGBA8, width=64, height=64)
+    env = await start_env(dut, [desc, small], [Sampler()], seed=503, page=PAGE_64K, **TIMING)
+    quads = distinct_line_quads(desc, 8 * (FILL_WARPS + AFTER_RESET_WARPS), rng)
     memory = env.memory
-    memory.hold_line_fills(LINE_FILL_IDS, limit=HOLD_LIMIT, release=False)
+
+    # a resident line with a double-bit error in every word, read first, so its refetch waits with the fills
+    target = [texel_quad(small, 21, 13) | dict(desc=1)] * 8
+    await run_warp(env, warp(63, target))
+    line = Line(env, warp(63, target)[0])
+    assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "the line is not in the data store"
+    memory.hold_line_fills(LINE_FILL_IDS, limit=HOLD_LIMIT, release=False, refetch=True)
+    env.send_warp(warp(62, target))
     for number in range(FILL_WARPS):
         env.send_warp(warp(number, quads[8 * number : 8 * number + 8]))
     for _ in range(4 * HOLD_LIMIT):
         await RisingEdge(dut.clk)
         if memory.hold_log:
             break
-    fills = memory.line_fills_pending()
     # a few cycles more, so that the block can try a 129th fill before the reset
     await ClockCycles(dut.clk, 16)
-    dut._log.info(f"METRIC fills_at_reset={fills} (hold {memory.hold_log}, {len(env.mmu.pending)} walks outstanding)")
+    fills = memory.line_fills_pending()
+    refetches = [burst for burst in memory.pending if burst.arid == REFETCH_ID]
+    dut._log.info(f"METRIC fills_at_reset={fills} (hold {memory.hold_log}, {len(refetches)} refetch,"
+                  f" {len(env.mmu.pending)} walks outstanding)")
     print(f"METRIC fills_at_reset={fills}")
     assert memory.hold_log and memory.hold_log[0][2] == "reached", f"the L2 model's hold ended {memory.hold_log}"
-    assert memory.line_fills_pending() == LINE_FILL_IDS, f"{memory.line_fills_pending()} fills outstanding at the reset"
+    assert fills == LINE_FILL_IDS, f"{fills} fills outstanding at the reset"
+    assert [burst.addr for burst in refetches] == [line.pa], f"refetches outstanding at the reset {refetches}"
 
     # the L2 model drops its bursts with the reset, so no R beat of a request from before it arrives
     await env.reset(cycles=1)
@@ -144,24 +160,28 @@ async def test_reset_many_fills(dut):
     assert status == 1, f"STATUS {status:#x} after the reset, expected IDLE alone"
     assert len(memory.ar_log) == ars, "AR issued after the reset before any request"
     counts = [await env.read(address) for address in (REG_PERF_QUADS, REG_PERF_MISSES, REG_PERF_RBEATS)]
-    assert counts == [0, 0, 0], f"PERF_QUADS, PERF_MISSES, PERF_RBEATS after the reset {counts}"
+    counts += [await env.read(err_count(n)) for n in range(ERR_COUNTERS)]
+    assert not any(counts), f"PERF_QUADS, PERF_MISSES, PERF_RBEATS and the error counters after the reset {counts}"
 
-    # the lines that were PENDING at the reset come first, then fresh ones
+    # the lines that were PENDING or refetching at the reset come first, then fresh ones
     await env.start_tables()
-    await env.set_counts(1, 1)
-    follow = quads
-    for number in range(len(follow) // 8):
-        env.send_warp(warp(number, follow[8 * number : 8 * number + 8]))
+    await env.set_counts(2, 1)
+    follow = [warp(0, target)] + [warp(1 + n, quads[8 * n : 8 * n + 8]) for n in range(FILL_WARPS + AFTER_RESET_WARPS)]
+    for beats in follow:
+        env.send_warp(beats)
     await env.wait_done(40000)
     await env.finish()
     completed = [(cycle, arid) for cycle, arid, _, _ in memory.completed if cycle > reset_cycle]
     for cycle, arid in completed:
         issued = [c for c, a, _, _ in memory.ar_log[ars:] if a == arid and c < cycle]
         assert issued, f"burst ID {arid:#x} completed at cycle {cycle} without an AR after the reset"
-    lines = {va for beat in env.driver.sent[-len(follow):] for va in beat.prediction.lines}
+    lines = {va for beats in follow for sent in beats for va in sent.prediction.lines}
     misses = await env.read(REG_PERF_MISSES)
     beats = await env.read(REG_PERF_RBEATS)
     fill_ars = sum(1 for _, arid, _, _ in memory.ar_log[ars:] if arid < 0x80)
-    dut._log.info(f"after the reset: {fill_ars} fills, {len(lines)} lines, PERF_MISSES {misses}, PERF_RBEATS {beats}")
+    refetch_ars = sum(1 for _, arid, _, _ in memory.ar_log[ars:] if arid == REFETCH_ID)
+    dut._log.info(f"after the reset: {fill_ars} fills, {refetch_ars} refetches, {len(lines)} lines,"
+                  f" PERF_MISSES {misses}, PERF_RBEATS {beats}")
     assert misses == len(lines) == fill_ars, f"PERF_MISSES {misses}, {fill_ars} fills for {len(lines)} lines"
+    assert refetch_ars == 0, f"{refetch_ars} refetches after the reset, the line was filled afresh"
     assert beats == memory.r_beats - rbeats, f"PERF_RBEATS {beats}, {memory.r_beats - rbeats} R beats after the reset"

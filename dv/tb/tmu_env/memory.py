@@ -56,6 +56,7 @@ class L2Memory(Memory):
         # line fills held back until this many are outstanding, see hold_line_fills
         self.hold_target = None
         self.hold_release = True
+        self.hold_refetch = False
         self.hold_limit = 0
         self.hold_log = []
         self.last_ar_cycle = 0
@@ -72,15 +73,17 @@ class L2Memory(Memory):
         self.pending.clear()
         self.outstanding = 0
 
-    def hold_line_fills(self, target, limit=2000, release=True):
+    def hold_line_fills(self, target, limit=2000, release=True, refetch=False):
         """Answers no line fill (ARID 0x00 to 0x7F) until target fills are outstanding.
 
-        Descriptor and sampler fetches and the refetch are answered as usual. The hold
+        Descriptor and sampler fetches are answered as usual, and so is the refetch
+        (ARID 0x80) unless refetch is set, when it is held with the fills. The hold
         ends when the target is reached (unless release is False), when no AR has come
         for limit cycles, or at a reset. Each end is logged as (cycle, fills, reason).
         """
         self.hold_target = target
         self.hold_release = release
+        self.hold_refetch = refetch
         self.hold_limit = limit
         self.last_ar_cycle = self.clock.now
 
@@ -190,7 +193,7 @@ class L2Memory(Memory):
             if burst.arid in seen:
                 continue
             seen.add(burst.arid)
-            if self.hold_target is not None and burst.arid < 0x80:
+            if self.hold_target is not None and (burst.arid < 0x80 or (self.hold_refetch and burst.arid == 0x80)):
                 continue
             if burst.ready_cycle <= now:
                 eligible.append(burst)
