@@ -327,9 +327,9 @@ counter and every result.
        192 asked for, then PERF_MISSES and PERF_RBEATS against the lines and
        the R channel
      - ``top:test_ordering:test_fills_outstanding``
-   * - a one-cycle reset with 128 line fills outstanding, then the same lines
-       and new ones from the reset state, with no burst from before the reset
-       answered after it
+   * - a one-cycle reset with 128 line fills and a refetch outstanding, then
+       the same lines and new ones from the reset state, with no burst from
+       before the reset answered after it
      - ``top:test_ordering:test_reset_many_fills``
    * - exactly eight walks outstanding, one per walk id
      - ``top:test_memory:test_walks_outstanding``
