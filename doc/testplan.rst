@@ -343,6 +343,9 @@ counter and every result.
      - ``top:test_counter_limits:test_perf_counters_wrap``
    * - double-bit error in a READY line
      - ``top:test_refetch:test_refetch_double_bit``
+   * - double-bit error in a READY line whose recorded PA has bad parity
+       (the refetch is translated again)
+     - ``top:test_refetch:test_refetch_double_bit_bad_recorded_pa``
    * - bad state parity on a READY line
      - ``top:test_refetch:test_refetch_state_parity``
    * - bad state parity on an ERROR line after SLVERR, memory repaired

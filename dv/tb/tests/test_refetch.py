@@ -13,9 +13,12 @@ from tmu_env.inject import (
     CNT_TAG_PARITY,
     REFETCH_ID,
     TIMING,
+    SLOTS,
     DataStore,
     Line,
+    flip,
     flip_state_parity,
+    handle_int,
     flip_tag_parity,
     lines_held_by,
     run_warp,
@@ -32,6 +35,9 @@ NAMES = ("DATA_SBE", "DATA_DBE", "TAG_PARITY", "STATE_PARITY", "TLB_PARITY", "DE
 SLOW_LATENCY = 900
 FAST_LATENCY = 20
 SETTLE = 20
+# the recorded PA word holds PA[39:7] in its low bits
+LINE_PA_MASK = (1 << 33) - 1
+RECORDED_PA_BIT = 12
 
 
 async def refetch_env(dut, seed):
@@ -120,6 +126,37 @@ async def test_refetch_double_bit(dut):
     assert [addr for _, addr in seen] == [line.pa], f"refetch ARs {seen}, expected one to {line.pa:#x}"
     assert not walks_of(env, line.va, walks), "the refetch walked"
     await check_counters(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, "double-bit error")
+
+
+def recorded_pa_ram(dut):
+    return dut.u_miss.u_slots.u_pa_ram
+
+
+@cocotb.test()
+async def test_refetch_double_bit_bad_recorded_pa(dut):
+    """A double-bit error in a line whose recorded PA has bad parity: the refetch is translated again, to the right PA."""
+    env, (desc, _) = await refetch_env(dut, 1107)
+    store = DataStore(dut)
+    await run_warp(env, warp(1, [texel_quad(desc, 6, 26)] * 8))
+    line = Line(env, warp(0, [texel_quad(desc, 6, 26)])[0])
+    ars = len(env.memory.ar_log)
+    slots = store.corrupt_line(line.data, [9, 30], **ALL_WORDS)
+    assert len(slots) == 1, f"line slots {slots}"
+    ram = recorded_pa_ram(dut)
+    assert len(ram.mem) == SLOTS, f"the recorded PA RAM has {len(ram.mem)} words"
+    word = handle_int(ram.mem[slots[0]])
+    assert word is not None and word & LINE_PA_MASK == line.pa >> 7, (
+        f"recorded PA word {word} of slot {slots[0]} does not hold line PA {line.pa:#x}"
+    )
+    # a middle bit, so a refetch that trusted the word would read another line
+    flip(ram.mem[slots[0]], [RECORDED_PA_BIT])
+    await run_warp(env, warp(2, [texel_quad(desc, 6, 26)] * 8))
+    seen = refetches(env, ars)
+    counts = await read_counters(env)
+    dut._log.info(f"slot {slots[0]}, refetch ARs {seen}, line PA {line.pa:#x}, counters {named(counts)}")
+    env.check()
+    assert [addr for _, addr in seen] == [line.pa], f"refetch ARs {seen}, expected one to {line.pa:#x}"
+    await check_counters(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, "double-bit error, bad recorded PA")
 
 
 @cocotb.test()
