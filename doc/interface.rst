@@ -2024,7 +2024,7 @@ its refetch again or to name the line in a record.
      - Refetch
      - Counters
    * - double-bit error in a READY line
-     - from the recorded PA
+     - from the recorded PA, or translated again when it has bad parity
      - DATA_DBE, REFETCH
    * - bad state parity on a READY or ERROR line
      - from the recorded PA, once no fill owns the slot
