@@ -1,13 +1,13 @@
 # OpenROAD flow configuration for Abbeyleix-TMU on ASAP7
 # SYNTH_TOP picks the block or one unit; a unit with interface ports is read
-# through its flat-port wrapper in syn/flat.
+# through its flat-port shell in syn/flat of the sources being synthesized.
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ABT_ROOT := $(abspath $(SYN_DIR)/..)
 
 # Sources come from the working tree unless SYNTH_SRC names another copy of it
 export SYNTH_TOP ?= abt_tmu
 export SYNTH_SRC ?= $(ABT_ROOT)
-SYNTH_WRAPPER := $(wildcard $(SYN_DIR)/flat/$(SYNTH_TOP)_flat.sv)
+SYNTH_WRAPPER := $(wildcard $(SYNTH_SRC)/syn/flat/$(SYNTH_TOP)_flat.sv)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(if $(SYNTH_WRAPPER),$(SYNTH_TOP)_flat,$(SYNTH_TOP))
