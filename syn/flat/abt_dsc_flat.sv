@@ -35,13 +35,9 @@ module abt_dsc_flat
     input  logic       [ DSC_ENTRY_W-1:0] border_error_samp_entry,
     input  quad_id_t                      border_error_id,
     input  cfg_t                          cfg,
-    input  logic                          texel_inval_pending,
-    input  logic                          desc_inval_pending,
     input  logic                          desc_inval_go,
-    input  logic                          tlb_inval_req,
-    output logic                          texel_inval_done,
     output logic                          desc_inval_done,
-    output logic                          warps_idle,
+    output logic                          desc_busy,
     output logic                          fault_out_valid,
     output fault_rec_t                    fault_out_data,
     input  logic                          fault_out_ready,
@@ -117,13 +113,9 @@ module abt_dsc_flat
   assign side.border_error_id = border_error_id;
 
   assign ctrl.cfg = cfg;
-  assign ctrl.texel_inval_pending = texel_inval_pending;
-  assign ctrl.desc_inval_pending = desc_inval_pending;
   assign ctrl.desc_inval_go = desc_inval_go;
-  assign ctrl.tlb_inval_req = tlb_inval_req;
-  assign texel_inval_done = ctrl.texel_inval_done;
   assign desc_inval_done = ctrl.desc_inval_done;
-  assign warps_idle = ctrl.warps_idle;
+  assign desc_busy = ctrl.desc_busy;
 
   assign fault_out_valid = fault_out.valid;
   assign fault_out_data = fault_out.data;

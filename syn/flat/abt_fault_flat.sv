@@ -4,6 +4,7 @@ module abt_fault_flat
 (
     input  logic                                          clk,
     input  logic                                          rst_n,
+    input  logic                                          done_desc_error,
     input  logic                                          fault_valid,
     input  quad_id_t                                      fault_id,
     input  logic       [       VA_W-1:0]                  fault_va,
@@ -78,6 +79,7 @@ module abt_fault_flat
       .rst_n(rst_n)
   );
 
+  assign warp.done_desc_error = done_desc_error;
   assign warp.fault_valid = fault_valid;
   assign warp.fault_id = fault_id;
   assign warp.fault_va = fault_va;

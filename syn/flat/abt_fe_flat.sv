@@ -34,12 +34,7 @@ module abt_fe_flat
     input  logic        [   WARP_SLOT_W-1:0] cmd_slot,
     output logic        [    WARP_SLOTS-1:0] idle,
     input  cfg_t                             cfg,
-    input  logic                             texel_inval_pending,
     input  logic                             desc_inval_pending,
-    input  logic                             desc_inval_go,
-    input  logic                             tlb_inval_req,
-    output logic                             texel_inval_done,
-    output logic                             desc_inval_done,
     output logic                             warps_idle,
     output logic                             fault_out_valid,
     output fault_rec_t                       fault_out_data,
@@ -93,12 +88,7 @@ module abt_fe_flat
   assign idle = warp.idle;
 
   assign ctrl.cfg = cfg;
-  assign ctrl.texel_inval_pending = texel_inval_pending;
   assign ctrl.desc_inval_pending = desc_inval_pending;
-  assign ctrl.desc_inval_go = desc_inval_go;
-  assign ctrl.tlb_inval_req = tlb_inval_req;
-  assign texel_inval_done = ctrl.texel_inval_done;
-  assign desc_inval_done = ctrl.desc_inval_done;
   assign warps_idle = ctrl.warps_idle;
 
   assign fault_out_valid = fault_out.valid;

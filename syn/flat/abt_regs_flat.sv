@@ -20,6 +20,7 @@ module abt_regs_flat
     output logic                                           tlb_inval_req,
     input  logic                                           texel_inval_done,
     input  logic                                           desc_inval_done,
+    input  logic                                           desc_busy,
     input  logic                                           warps_idle,
     input  logic                                           head_valid,
     input  fault_rec_t                                     head,
@@ -56,6 +57,7 @@ module abt_regs_flat
   assign tlb_inval_req = ctrl.tlb_inval_req;
   assign ctrl.texel_inval_done = texel_inval_done;
   assign ctrl.desc_inval_done = desc_inval_done;
+  assign ctrl.desc_busy = desc_busy;
   assign ctrl.warps_idle = warps_idle;
 
   assign faultq.head_valid = head_valid;

@@ -10,6 +10,7 @@ module abt_ret_flat
     output logic                        done_valid,
     output quad_tag_t                   done_tag,
     output logic                        done_dropped,
+    output logic                        done_desc_error,
     output logic                        fault_valid,
     output quad_id_t                    fault_id,
     output logic      [       VA_W-1:0] fault_va,
@@ -42,6 +43,7 @@ module abt_ret_flat
   assign done_valid = warp.done_valid;
   assign done_tag = warp.done_tag;
   assign done_dropped = warp.done_dropped;
+  assign done_desc_error = warp.done_desc_error;
   assign fault_valid = warp.fault_valid;
   assign fault_id = warp.fault_id;
   assign fault_va = warp.fault_va;

@@ -30,14 +30,8 @@ module abt_tag_flat
     input  logic                                       release_valid,
     input  logic        [TAG_BANKS-1:0]                release_line,
     input  logic        [TAG_BANKS-1:0][   SLOT_W-1:0] release_slot,
-    input  cfg_t                                       cfg,
     input  logic                                       texel_inval_pending,
-    input  logic                                       desc_inval_pending,
-    input  logic                                       desc_inval_go,
-    input  logic                                       tlb_inval_req,
     output logic                                       texel_inval_done,
-    output logic                                       desc_inval_done,
-    output logic                                       warps_idle,
     input  logic                                       fifo_empty,
     output err_count_t                                 err_event,
     output perf_count_t                                perf_event
@@ -91,14 +85,8 @@ module abt_tag_flat
   assign line.release_line = release_line;
   assign line.release_slot = release_slot;
 
-  assign ctrl.cfg = cfg;
   assign ctrl.texel_inval_pending = texel_inval_pending;
-  assign ctrl.desc_inval_pending = desc_inval_pending;
-  assign ctrl.desc_inval_go = desc_inval_go;
-  assign ctrl.tlb_inval_req = tlb_inval_req;
   assign texel_inval_done = ctrl.texel_inval_done;
-  assign desc_inval_done = ctrl.desc_inval_done;
-  assign warps_idle = ctrl.warps_idle;
 
   abt_tag u_unit (
       .clk(clk),

@@ -12,14 +12,7 @@ module abt_utlb_flat
     output logic       [          7:0] xlate_rsp_id,
     output logic       [    PPN_W-1:0] xlate_rsp_ppn,
     output logic                       xlate_rsp_fault,
-    input  cfg_t                       cfg,
-    input  logic                       texel_inval_pending,
-    input  logic                       desc_inval_pending,
-    input  logic                       desc_inval_go,
     input  logic                       tlb_inval_req,
-    output logic                       texel_inval_done,
-    output logic                       desc_inval_done,
-    output logic                       warps_idle,
     output logic                       mmu_req_valid,
     input  logic                       mmu_req_ready,
     output logic       [WALK_ID_W-1:0] mmu_req_id,
@@ -51,14 +44,7 @@ module abt_utlb_flat
   assign xlate_rsp_ppn = xlate.rsp_ppn;
   assign xlate_rsp_fault = xlate.rsp_fault;
 
-  assign ctrl.cfg = cfg;
-  assign ctrl.texel_inval_pending = texel_inval_pending;
-  assign ctrl.desc_inval_pending = desc_inval_pending;
-  assign ctrl.desc_inval_go = desc_inval_go;
   assign ctrl.tlb_inval_req = tlb_inval_req;
-  assign texel_inval_done = ctrl.texel_inval_done;
-  assign desc_inval_done = ctrl.desc_inval_done;
-  assign warps_idle = ctrl.warps_idle;
 
   abt_utlb u_unit (
       .clk(clk),
