@@ -1,15 +1,15 @@
-// Flat-port shell of abt_addr for synthesis on its own
+// Flat-port shell of abt_addr, for synthesis on its own and as the unit bench top
 module abt_addr_flat
   import abt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic quad_in_valid,
-    input quad_lod_t quad_in_data,
-    output logic quad_in_ready,
-    output logic sub_out_valid,
-    output subpass_t sub_out_data,
-    input logic sub_out_ready
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      quad_valid,
+    output logic      quad_ready,
+    input  quad_lod_t quad_data,
+    output logic      sub_valid,
+    input  logic      sub_ready,
+    output subpass_t  sub_data
 );
   abt_stream_if #(
       .payload_t(quad_lod_t)
@@ -24,12 +24,12 @@ module abt_addr_flat
       .rst_n(rst_n)
   );
 
-  assign quad_in.valid = quad_in_valid;
-  assign quad_in.data  = quad_in_data;
-  assign quad_in_ready = quad_in.ready;
-  assign sub_out_valid = sub_out.valid;
-  assign sub_out_data  = sub_out.data;
-  assign sub_out.ready = sub_out_ready;
+  assign quad_in.valid = quad_valid;
+  assign quad_in.data  = quad_data;
+  assign quad_ready    = quad_in.ready;
+  assign sub_valid     = sub_out.valid;
+  assign sub_data      = sub_out.data;
+  assign sub_out.ready = sub_ready;
 
   abt_addr u_unit (
       .clk(clk),

@@ -58,7 +58,7 @@ module abt_filter_flat
   assign border_error_samp_entry = side.border_error_samp_entry;
   assign border_error_id = side.border_error_id;
 
-  abt_filter u_filter (
+  abt_filter u_unit (
       .clk(clk),
       .rst_n(rst_n),
       .pass_in(pass_in),

@@ -15,9 +15,9 @@ VERILOG_SOURCES := \
 	$(REPO)/rtl/units/abt_addr_split.sv \
 	$(REPO)/rtl/units/abt_addr.sv \
 	$(REPO)/rtl/chk/abt_addr_chk.sv \
-	$(REPO)/dv/unit/addr/abt_addr_tb.sv
+	$(REPO)/syn/flat/abt_addr_flat.sv
 
-COCOTB_TOPLEVEL := abt_addr_tb
+COCOTB_TOPLEVEL := abt_addr_flat
 COCOTB_TEST_MODULES := test_addr
 EXTRA_ARGS += --assert -O2
 SIM_BUILD ?= $(REPO)/build/unit/addr

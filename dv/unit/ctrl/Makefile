@@ -30,6 +30,10 @@ VERILOG_SOURCES = \
 	$(REPO)/rtl/chk/abt_regs_chk.sv \
 	$(REPO)/rtl/chk/abt_ret_chk.sv \
 	$(REPO)/rtl/chk/abt_fault_chk.sv \
+	$(REPO)/syn/flat/abt_fe_flat.sv \
+	$(REPO)/syn/flat/abt_regs_flat.sv \
+	$(REPO)/syn/flat/abt_ret_flat.sv \
+	$(REPO)/syn/flat/abt_fault_flat.sv \
 	$(CURDIR)/abt_ctrl_tb.sv
 
 EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --public-flat-rw

@@ -1,4 +1,5 @@
-// Bench top for the front end, result return, fault manager and registers, with flat ports for cocotb
+// Bench top for the front end, result return, fault manager and registers, each through its
+// flat-port shell; structures are split into fields for cocotb
 module abt_ctrl_tb
   import abt_pkg::*;
 (
@@ -160,82 +161,33 @@ module abt_ctrl_tb
   end
 
   // Front end
-  abt_stream_if #(
-      .payload_t(quad_req_t)
-  ) quad_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(fault_rec_t)
-  ) fault_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_warp_if warp (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_ctrl_if fe_ctrl (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_prefetch_if prefetch (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  quad_req_t  quad_data;
+  fault_rec_t fe_fault_data;
+  quad_tag_t  done_tag;
+  cfg_t       fe_cfg;
 
-  assign prefetch_valid = prefetch.valid;
-  assign prefetch_desc_index = prefetch.desc_index;
-  assign prefetch_samp_index = prefetch.samp_index;
+  assign quad_slot = quad_data.id.tag.slot;
+  assign quad_beat = quad_data.id.tag.beat;
+  assign quad_warp_id = quad_data.id.warp_id;
+  assign quad_lane_mask = quad_data.id.lane_mask;
+  assign quad_op = quad_data.op;
+  assign quad_desc_index = quad_data.desc_index;
+  assign quad_samp_index = quad_data.samp_index;
+  assign quad_null = quad_data.null_quad;
+  assign quad_status = quad_data.status;
+  assign quad_lanes = quad_data.lane;
+  assign fe_fault_kind = fe_fault_data.kind;
 
-  assign quad_out.ready = quad_ready;
-  assign quad_valid = quad_out.valid;
-  assign quad_slot = quad_out.data.id.tag.slot;
-  assign quad_beat = quad_out.data.id.tag.beat;
-  assign quad_warp_id = quad_out.data.id.warp_id;
-  assign quad_lane_mask = quad_out.data.id.lane_mask;
-  assign quad_op = quad_out.data.op;
-  assign quad_desc_index = quad_out.data.desc_index;
-  assign quad_samp_index = quad_out.data.samp_index;
-  assign quad_null = quad_out.data.null_quad;
-  assign quad_status = quad_out.data.status;
-  assign quad_lanes = quad_out.data.lane;
-  assign fault_out.ready = fe_fault_ready;
-  assign fe_fault_valid = fault_out.valid;
-  assign fe_fault_kind = fault_out.data.kind;
-
-  assign warp.done_valid = done_valid;
-  assign warp.done_tag.slot = done_slot;
-  assign warp.done_tag.beat = done_beat;
-  assign warp.done_dropped = done_dropped;
-  assign warp.hold_valid = hold_valid;
-  assign warp.hold_slot = hold_slot;
-  assign warp.hold_beat = hold_beat;
-  assign warp.cmd_valid = cmd_valid;
-  assign warp.cmd = park_cmd_e'(cmd);
-  assign warp.cmd_slot = cmd_slot;
-  assign idle = warp.idle;
-
-  // The other warp signals belong to RET and FAULT, which are not in this bench
-  assign warp.fault_valid = 1'b0;
-  assign warp.fault_id = '0;
-  assign warp.fault_va = '0;
-  assign warp.fault_parked = 1'b0;
-  assign warp.fault_park_slot = '0;
-  assign warp.parked = '0;
+  assign done_tag.slot = done_slot;
+  assign done_tag.beat = done_beat;
 
   always_comb begin
-    fe_ctrl.cfg = '0;
-    fe_ctrl.cfg.enable = fe_enable;
+    fe_cfg = '0;
+    fe_cfg.enable = fe_enable;
   end
-  assign fe_ctrl.texel_inval_pending = fe_texel_pending;
-  assign fe_ctrl.desc_inval_pending = fe_desc_pending;
-  assign fe_ctrl.desc_inval_go = 1'b0;
-  assign fe_ctrl.tlb_inval_req = 1'b0;
-  assign fe_warps_idle = fe_ctrl.warps_idle;
 
-  abt_fe u_fe (
+  // The front end does not wait for a texel invalidate, so fe_texel_pending is left open
+  abt_fe_flat u_fe (
       .clk(clk),
       .rst_n(rst_n),
       .req_valid(req_valid),
@@ -251,56 +203,43 @@ module abt_ctrl_tb
       .req_lod(req_lod),
       .req_grad(req_grad),
       .req_credit(req_credit),
-      .quad_out(quad_out),
-      .prefetch(prefetch),
-      .warp(warp),
-      .ctrl(fe_ctrl),
-      .fault_out(fault_out),
+      .quad_out_valid(quad_valid),
+      .quad_out_data(quad_data),
+      .quad_out_ready(quad_ready),
+      .prefetch_valid(prefetch_valid),
+      .prefetch_desc_index(prefetch_desc_index),
+      .prefetch_samp_index(prefetch_samp_index),
+      .done_valid(done_valid),
+      .done_tag(done_tag),
+      .done_dropped(done_dropped),
+      .hold_valid(hold_valid),
+      .hold_slot(hold_slot),
+      .hold_beat(hold_beat),
+      .cmd_valid(cmd_valid),
+      .cmd(park_cmd_e'(cmd)),
+      .cmd_slot(cmd_slot),
+      .idle(idle),
+      .cfg(fe_cfg),
+      .desc_inval_pending(fe_desc_pending),
+      .warps_idle(fe_warps_idle),
+      .fault_out_valid(fe_fault_valid),
+      .fault_out_data(fe_fault_data),
+      .fault_out_ready(fe_fault_ready),
       .quiet(quiet),
       .err_event(fe_err),
       .perf_event(fe_perf)
   );
 
   // Register block
-  abt_ctrl_if regs_ctrl (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_faultq_if faultq (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  cfg_t regs_cfg;
 
-  assign cfg_enable = regs_ctrl.cfg.enable;
-  assign cfg_desc_base = regs_ctrl.cfg.desc_base;
-  assign cfg_desc_count = regs_ctrl.cfg.desc_count;
-  assign cfg_samp_base = regs_ctrl.cfg.samp_base;
-  assign cfg_samp_count = regs_ctrl.cfg.samp_count;
-  assign texel_inval_pending = regs_ctrl.texel_inval_pending;
-  assign desc_inval_pending = regs_ctrl.desc_inval_pending;
-  assign desc_inval_go = regs_ctrl.desc_inval_go;
-  assign tlb_inval_req = regs_ctrl.tlb_inval_req;
-  assign regs_ctrl.warps_idle = regs_warps_idle;
-  assign regs_ctrl.texel_inval_done = texel_inval_done;
-  assign regs_ctrl.desc_inval_done = desc_inval_done;
-  assign regs_ctrl.desc_busy = regs_desc_busy;
+  assign cfg_enable = regs_cfg.enable;
+  assign cfg_desc_base = regs_cfg.desc_base;
+  assign cfg_desc_count = regs_cfg.desc_count;
+  assign cfg_samp_base = regs_cfg.samp_base;
+  assign cfg_samp_count = regs_cfg.samp_count;
 
-  assign faultq.head_valid = fq_head_valid;
-  assign faultq.head = fault_rec_t'(fq_head);
-  assign faultq.count = fq_count;
-  assign faultq.overflow = fq_overflow;
-  assign fq_pop = faultq.pop;
-  assign fq_clear_overflow = faultq.clear_overflow;
-  assign faultq.park_valid = fq_park_valid;
-  assign faultq.park_warp_slot = fq_park_warp_slot;
-  assign faultq.park_warp_id = fq_park_warp_id;
-  assign faultq.park_beat = fq_park_beat;
-  assign faultq.park_va = fq_park_va;
-  assign fq_cmd_valid = faultq.cmd_valid;
-  assign fq_cmd = faultq.cmd;
-  assign fq_cmd_park_slot = faultq.cmd_park_slot;
-
-  abt_regs u_regs (
+  abt_regs_flat u_regs (
       .clk(clk),
       .rst_n(rst_n),
       .psel(psel),
@@ -312,111 +251,77 @@ module abt_ctrl_tb
       .pready(pready),
       .pslverr(pslverr),
       .irq(irq),
-      .ctrl(regs_ctrl),
-      .faultq(faultq),
+      .cfg(regs_cfg),
+      .texel_inval_pending(texel_inval_pending),
+      .desc_inval_pending(desc_inval_pending),
+      .desc_inval_go(desc_inval_go),
+      .tlb_inval_req(tlb_inval_req),
+      .texel_inval_done(texel_inval_done),
+      .desc_inval_done(desc_inval_done),
+      .desc_busy(regs_desc_busy),
+      .warps_idle(regs_warps_idle),
+      .head_valid(fq_head_valid),
+      .head(fq_head),
+      .count(fq_count),
+      .overflow(fq_overflow),
+      .pop(fq_pop),
+      .clear_overflow(fq_clear_overflow),
+      .park_valid(fq_park_valid),
+      .park_warp_slot(fq_park_warp_slot),
+      .park_warp_id(fq_park_warp_id),
+      .park_beat(fq_park_beat),
+      .park_va(fq_park_va),
+      .cmd_valid(fq_cmd_valid),
+      .cmd(fq_cmd),
+      .cmd_park_slot(fq_cmd_park_slot),
       .quiet(regs_quiet),
       .tlb_inval_done(tlb_inval_done),
       .err_event(err_event),
       .perf_event(perf_event)
   );
 
-  // Result return and fault manager, joined by their own warp interface
-  abt_stream_if #(
-      .payload_t(result_t)
-  ) result_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_warp_if mgr_warp (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_faultq_if mgr_faultq (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(fault_rec_t)
-  ) rec_fe_if (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(fault_rec_t)
-  ) rec_dsc_if (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(fault_rec_t)
-  ) rec_miss_if (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(fault_rec_t)
-  ) rec_data_if (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
+  // Result return and fault manager, joined by the warp signals between them
   localparam int unsigned REC_W = $bits(fault_rec_t);
 
-  assign result_in.valid = result_valid;
-  assign result_ready = result_in.ready;
-  assign result_in.data.id.tag.slot = result_slot;
-  assign result_in.data.id.tag.beat = result_beat;
-  assign result_in.data.id.warp_id = result_warp_id;
-  assign result_in.data.id.lane_mask = result_lane_mask;
-  assign result_in.data.status = status_e'(result_status);
-  assign result_in.data.xlate_fault = result_xlate_fault;
-  assign result_in.data.fault_va = result_fault_va;
-  assign result_in.data.data = result_data;
+  result_t                     result;
+  quad_tag_t                   ret_done_tag;
+  logic                        done_desc_error;
+  quad_id_t                    fault_id;
+  logic      [       VA_W-1:0] fault_va;
+  logic                        fault_parked;
+  logic      [PARK_SLOT_W-1:0] fault_park_slot;
 
-  assign ret_done_valid = mgr_warp.done_valid;
-  assign ret_done_slot = mgr_warp.done_tag.slot;
-  assign ret_done_beat = mgr_warp.done_tag.beat;
-  assign ret_done_dropped = mgr_warp.done_dropped;
-  assign ret_fault_valid = mgr_warp.fault_valid;
-  assign mgr_hold_valid = mgr_warp.hold_valid;
-  assign mgr_hold_slot = mgr_warp.hold_slot;
-  assign mgr_hold_beat = mgr_warp.hold_beat;
-  assign mgr_cmd_valid = mgr_warp.cmd_valid;
-  assign mgr_cmd = mgr_warp.cmd;
-  assign mgr_cmd_slot = mgr_warp.cmd_slot;
-  assign mgr_parked = mgr_warp.parked;
-  assign mgr_warp.idle = mgr_idle;
+  always_comb begin
+    result = '0;
+    result.id.tag.slot = result_slot;
+    result.id.tag.beat = result_beat;
+    result.id.warp_id = result_warp_id;
+    result.id.lane_mask = result_lane_mask;
+    result.status = status_e'(result_status);
+    result.xlate_fault = result_xlate_fault;
+    result.fault_va = result_fault_va;
+    result.data = result_data;
+  end
 
-  assign rec_fe_if.valid = rec_valid[0];
-  assign rec_dsc_if.valid = rec_valid[1];
-  assign rec_miss_if.valid = rec_valid[2];
-  assign rec_data_if.valid = rec_valid[3];
-  assign rec_fe_if.data = fault_rec_t'(rec_data[0*REC_W+:REC_W]);
-  assign rec_dsc_if.data = fault_rec_t'(rec_data[1*REC_W+:REC_W]);
-  assign rec_miss_if.data = fault_rec_t'(rec_data[2*REC_W+:REC_W]);
-  assign rec_data_if.data = fault_rec_t'(rec_data[3*REC_W+:REC_W]);
-  assign rec_ready = {rec_data_if.ready, rec_miss_if.ready, rec_dsc_if.ready, rec_fe_if.ready};
+  assign ret_done_slot = ret_done_tag.slot;
+  assign ret_done_beat = ret_done_tag.beat;
 
-  assign mgr_head_valid = mgr_faultq.head_valid;
-  assign mgr_head = mgr_faultq.head;
-  assign mgr_count = mgr_faultq.count;
-  assign mgr_overflow = mgr_faultq.overflow;
-  assign mgr_faultq.pop = mgr_pop;
-  assign mgr_faultq.clear_overflow = mgr_clear_overflow;
-  assign mgr_park_valid = mgr_faultq.park_valid;
-  assign mgr_park_warp_slot = mgr_faultq.park_warp_slot;
-  assign mgr_park_warp_id = mgr_faultq.park_warp_id;
-  assign mgr_park_beat = mgr_faultq.park_beat;
-  assign mgr_park_va = mgr_faultq.park_va;
-  assign mgr_faultq.cmd_valid = mgr_cmd_in_valid;
-  assign mgr_faultq.cmd = park_cmd_e'(mgr_cmd_in);
-  assign mgr_faultq.cmd_park_slot = mgr_cmd_in_park_slot;
-
-  abt_ret u_ret (
+  abt_ret_flat u_ret (
       .clk(clk),
       .rst_n(rst_n),
-      .result_in(result_in),
-      .warp(mgr_warp),
+      .result_in_valid(result_valid),
+      .result_in_data(result),
+      .result_in_ready(result_ready),
+      .done_valid(ret_done_valid),
+      .done_tag(ret_done_tag),
+      .done_dropped(ret_done_dropped),
+      .done_desc_error(done_desc_error),
+      .fault_valid(ret_fault_valid),
+      .fault_id(fault_id),
+      .fault_va(fault_va),
+      .fault_parked(fault_parked),
+      .fault_park_slot(fault_park_slot),
+      .parked(mgr_parked),
       .res_valid(res_valid),
       .res_warp_id(res_warp_id),
       .res_beat(res_beat),
@@ -426,15 +331,49 @@ module abt_ctrl_tb
       .res_credit(res_credit)
   );
 
-  abt_fault u_fault (
+  abt_fault_flat u_fault (
       .clk(clk),
       .rst_n(rst_n),
-      .warp(mgr_warp),
-      .fe_rec(rec_fe_if),
-      .dsc_rec(rec_dsc_if),
-      .miss_rec(rec_miss_if),
-      .data_rec(rec_data_if),
-      .faultq(mgr_faultq),
+      .done_desc_error(done_desc_error),
+      .fault_valid(ret_fault_valid),
+      .fault_id(fault_id),
+      .fault_va(fault_va),
+      .fault_parked(fault_parked),
+      .fault_park_slot(fault_park_slot),
+      .hold_valid(mgr_hold_valid),
+      .hold_slot(mgr_hold_slot),
+      .hold_beat(mgr_hold_beat),
+      .warp_cmd_valid(mgr_cmd_valid),
+      .warp_cmd(mgr_cmd),
+      .warp_cmd_slot(mgr_cmd_slot),
+      .idle(mgr_idle),
+      .parked(mgr_parked),
+      .fe_rec_valid(rec_valid[0]),
+      .fe_rec_data(rec_data[0*REC_W+:REC_W]),
+      .fe_rec_ready(rec_ready[0]),
+      .dsc_rec_valid(rec_valid[1]),
+      .dsc_rec_data(rec_data[1*REC_W+:REC_W]),
+      .dsc_rec_ready(rec_ready[1]),
+      .miss_rec_valid(rec_valid[2]),
+      .miss_rec_data(rec_data[2*REC_W+:REC_W]),
+      .miss_rec_ready(rec_ready[2]),
+      .data_rec_valid(rec_valid[3]),
+      .data_rec_data(rec_data[3*REC_W+:REC_W]),
+      .data_rec_ready(rec_ready[3]),
+      .head_valid(mgr_head_valid),
+      .head(mgr_head),
+      .count(mgr_count),
+      .overflow(mgr_overflow),
+      .pop(mgr_pop),
+      .clear_overflow(mgr_clear_overflow),
+      .park_valid(mgr_park_valid),
+      .park_warp_slot(mgr_park_warp_slot),
+      .park_warp_id(mgr_park_warp_id),
+      .park_beat(mgr_park_beat),
+      .park_va(mgr_park_va),
+      .queue_cmd_valid(mgr_cmd_in_valid),
+      .queue_cmd(park_cmd_e'(mgr_cmd_in)),
+      .queue_cmd_park_slot(mgr_cmd_in_park_slot),
       .err_event(mgr_err)
   );
 

@@ -129,7 +129,7 @@ class FeEnv:
                 self.faults.append(int(dut.fe_fault_kind.value))
             self.quads_perf += (int(dut.fe_perf.value) >> (EVENT_W * PERF_QUADS)) & ((1 << EVENT_W) - 1)
             self.dbe_events += (int(dut.fe_err.value) >> (EVENT_W * CNT_REQ_DBE)) & ((1 << EVENT_W) - 1)
-            self.buffered += int(dut.u_fe.u_reqram.buffer_valid.value)
+            self.buffered += int(dut.u_fe.u_unit.u_reqram.buffer_valid.value)
             if int(dut.prefetch_valid.value):
                 self.prefetches.append((int(dut.prefetch_desc_index.value), int(dut.prefetch_samp_index.value)))
 
@@ -401,10 +401,10 @@ async def request_ram_double_error(dut):
     beats = env.send_warp(3, masks=[0xF] * BEATS)
     await env.tick(12)
     # Beat 2 of slot 0 is word 1 of bank 0; flip two data bits of its first code word
-    word = dut.u_fe.u_reqram.g_bank[0].u_ram.mem[1]
+    word = dut.u_fe.u_unit.u_reqram.g_bank[0].u_ram.mem[1]
     word.value = int(word.value) ^ 0x11
     # Beat 5 gets one flipped bit, which must be corrected
-    word = dut.u_fe.u_reqram.g_bank[1].u_ram.mem[2]
+    word = dut.u_fe.u_unit.u_reqram.g_bank[1].u_ram.mem[2]
     word.value = int(word.value) ^ (1 << 40)
     dut.fe_enable.value = 1
     await env.wait_issued(BEATS)
@@ -584,7 +584,7 @@ async def request_ram_errors_wait_for_records(dut):
     await env.tick(12)
     # Beats 0, 2 and 4 of slot 0 are words 0, 1 and 2 of bank 0
     for index in range(3):
-        word = dut.u_fe.u_reqram.g_bank[0].u_ram.mem[index]
+        word = dut.u_fe.u_unit.u_reqram.g_bank[0].u_ram.mem[index]
         word.value = int(word.value) ^ 0x11
     dut.fe_fault_ready.value = 0
     dut.fe_enable.value = 1

@@ -352,10 +352,10 @@ async def error_counters(dut):
 
     # Saturation: preload through the hierarchy, then count past the top
     await FallingEdge(dut.clk)
-    counters = int(dut.u_regs.counter.value)
+    counters = int(dut.u_regs.u_unit.counter.value)
     counters |= (MASK32 - 1) << (32 * 8)
     dut.assert_off.value = 1
-    dut.u_regs.counter.value = counters
+    dut.u_regs.u_unit.counter.value = counters
     await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.assert_off.value = 0
@@ -385,8 +385,8 @@ async def perf_counters(dut):
     await apb.write(PERF_BASE + 4, 0)
     assert await apb.read(PERF_BASE + 4) == 0
     await FallingEdge(dut.clk)
-    perf = int(dut.u_regs.perf.value) | (MASK32 << 64)
-    dut.u_regs.perf.value = perf
+    perf = int(dut.u_regs.u_unit.perf.value) | (MASK32 << 64)
+    dut.u_regs.u_unit.perf.value = perf
     await pulse(dut, dut.perf_event, event_bits(1 << 2, PERF_COUNTERS))
     assert await apb.read(PERF_BASE + 8) == 0
 

@@ -1,4 +1,4 @@
-// Descriptor cache with flat ports for the unit testbench
+// Descriptor cache through its flat-port shell for the unit testbench, always enabled
 module abt_dsc_tb
   import abt_pkg::*;
 (
@@ -45,95 +45,56 @@ module abt_dsc_tb
     output logic [$bits(fault_rec_t)-1:0] fault_data,
     output logic [$bits(err_count_t)-1:0] err_event
 );
-  abt_stream_if #(
-      .payload_t(quad_req_t)
-  ) quad_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(quad_dsc_t)
-  ) quad_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(fault_rec_t)
-  ) fault_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_axi_rd_if axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_dsc_side_if side (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_ctrl_if ctrl (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_prefetch_if prefetch (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  cfg_t cfg;
 
-  assign quad_in.valid = in_valid;
-  assign quad_in.data = in_data;
-  assign in_ready = quad_in.ready;
-  assign out_valid = quad_out.valid;
-  assign out_data = quad_out.data;
-  assign quad_out.ready = out_ready;
-  assign fault_valid = fault_out.valid;
-  assign fault_data = fault_out.data;
-  assign fault_out.ready = fault_ready;
-  assign ar_valid = axi.ar_valid;
-  assign ar_id = axi.ar_id;
-  assign ar_addr = axi.ar_addr;
-  assign ar_len = axi.ar_len;
-  assign axi.ar_ready = ar_ready;
-  assign axi.r_valid = r_valid;
-  assign axi.r_id = r_id;
-  assign axi.r_data = r_data;
-  assign axi.r_resp = r_resp;
-  assign axi.r_last = r_last;
-  assign border_valid = side.border_valid;
-  assign border_entry = side.border_entry;
-  assign border_color = side.border_color;
-  assign side.unpin_valid = unpin_valid;
-  assign side.unpin_desc_entry = unpin_desc_entry;
-  assign side.unpin_samp_entry = unpin_samp_entry;
-  assign side.border_error_valid = border_error_valid;
-  assign side.border_error_record = border_error_record;
-  assign side.border_error_desc_entry = border_error_desc_entry;
-  assign side.border_error_samp_entry = border_error_samp_entry;
-  assign side.border_error_id = border_error_id;
-  assign ctrl.cfg.enable = 1'b1;
-  assign ctrl.cfg.desc_base = desc_base;
-  assign ctrl.cfg.desc_count = desc_count;
-  assign ctrl.cfg.samp_base = samp_base;
-  assign ctrl.cfg.samp_count = samp_count;
-  assign ctrl.texel_inval_pending = 1'b0;
-  assign ctrl.desc_inval_pending = 1'b0;
-  assign ctrl.desc_inval_go = desc_inval_go;
-  assign ctrl.tlb_inval_req = 1'b0;
-  assign desc_inval_done = ctrl.desc_inval_done;
-  assign prefetch.valid = pf_valid;
-  assign prefetch.desc_index = pf_desc_index;
-  assign prefetch.samp_index = pf_samp_index;
+  always_comb begin
+    cfg.enable = 1'b1;
+    cfg.desc_base = desc_base;
+    cfg.desc_count = desc_count;
+    cfg.samp_base = samp_base;
+    cfg.samp_count = samp_count;
+  end
 
-  abt_dsc u_dsc (
+  abt_dsc_flat u_dsc (
       .clk(clk),
       .rst_n(rst_n),
-      .quad_in(quad_in),
-      .quad_out(quad_out),
-      .prefetch(prefetch),
-      .axi(axi),
-      .side(side),
-      .ctrl(ctrl),
-      .fault_out(fault_out),
+      .quad_in_valid(in_valid),
+      .quad_in_data(in_data),
+      .quad_in_ready(in_ready),
+      .quad_out_valid(out_valid),
+      .quad_out_data(out_data),
+      .quad_out_ready(out_ready),
+      .prefetch_valid(pf_valid),
+      .prefetch_desc_index(pf_desc_index),
+      .prefetch_samp_index(pf_samp_index),
+      .ar_valid(ar_valid),
+      .ar_id(ar_id),
+      .ar_addr(ar_addr),
+      .ar_len(ar_len),
+      .ar_ready(ar_ready),
+      .r_valid(r_valid),
+      .r_id(r_id),
+      .r_data(r_data),
+      .r_resp(r_resp),
+      .r_last(r_last),
+      .border_valid(border_valid),
+      .border_entry(border_entry),
+      .border_color(border_color),
+      .unpin_valid(unpin_valid),
+      .unpin_desc_entry(unpin_desc_entry),
+      .unpin_samp_entry(unpin_samp_entry),
+      .border_error_valid(border_error_valid),
+      .border_error_record(border_error_record),
+      .border_error_desc_entry(border_error_desc_entry),
+      .border_error_samp_entry(border_error_samp_entry),
+      .border_error_id(border_error_id),
+      .cfg(cfg),
+      .desc_inval_go(desc_inval_go),
+      .desc_inval_done(desc_inval_done),
+      .desc_busy(),
+      .fault_out_valid(fault_valid),
+      .fault_out_data(fault_data),
+      .fault_out_ready(fault_ready),
       .err_event(err_event)
   );
 endmodule

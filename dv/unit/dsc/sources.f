@@ -20,3 +20,4 @@ rtl/units/abt_dsc.sv
 rtl/chk/abt_dsc_chk.sv
 rtl/chk/abt_dsc_fetch_chk.sv
 rtl/chk/abt_dsc_meta_chk.sv
+syn/flat/abt_dsc_flat.sv

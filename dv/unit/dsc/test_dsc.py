@@ -441,8 +441,8 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
 
     async def upsets():
         """Flips one stored bit now and then; every hit on it must refetch and still be right."""
-        rams = [(dut.u_dsc.u_desc_ram, 92), (dut.u_dsc.u_level_ram, 417), (dut.u_dsc.u_samp_ram, 54)]
-        meta = dut.u_dsc.u_meta
+        rams = [(dut.u_dsc.u_unit.u_desc_ram, 92), (dut.u_dsc.u_unit.u_level_ram, 417), (dut.u_dsc.u_unit.u_samp_ram, 54)]
+        meta = dut.u_dsc.u_unit.u_meta
         flipped = set()
         while not state["done"]:
             await RisingEdge(dut.clk)
@@ -562,7 +562,7 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
     if inval_at is not None or rewrite_at is not None:
         assert stats["invalidates"], "invalidate never issued"
     # Once no quad holds a pin, no count is left unreadable
-    assert int(dut.u_dsc.u_meta.desc_lost.value) == 0 and int(dut.u_dsc.u_meta.samp_lost.value) == 0
+    assert int(dut.u_dsc.u_unit.u_meta.desc_lost.value) == 0 and int(dut.u_dsc.u_unit.u_meta.samp_lost.value) == 0
     return fetches
 
 
@@ -710,7 +710,7 @@ async def many_metadata_errors_in_one_cycle(dut):
 
     # Parity bits of 40 descriptor and 30 sampler entries flip in one cycle
     await Timer(1, unit="ns")
-    meta = dut.u_dsc.u_meta
+    meta = dut.u_dsc.u_unit.u_meta
     meta.desc_parity_q.value = int(meta.desc_parity_q.value) ^ ((1 << 40) - 1)
     meta.samp_parity_q.value = int(meta.samp_parity_q.value) ^ ((1 << 30) - 1)
     await count_events(20)

@@ -1,4 +1,4 @@
-// Decode followed by filter, with flat ports for the unit testbench
+// Decode followed by filter, each through its flat-port shell, for the unit testbench
 module abt_filter_tb
   import abt_pkg::*;
 (
@@ -22,59 +22,40 @@ module abt_filter_tb
     output logic [      DSC_ENTRY_W-1:0] border_error_samp_entry,
     output logic [ $bits(quad_id_t)-1:0] border_error_id
 );
-  abt_stream_if #(
-      .payload_t(pass_raw_t)
-  ) raw (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(pass_texel_t)
-  ) texel (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(result_t)
-  ) result (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_dsc_side_if side (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  logic        texel_valid;
+  logic        texel_ready;
+  pass_texel_t texel_data;
 
-  assign raw.valid = in_valid;
-  assign raw.data = in_data;
-  assign in_ready = raw.ready;
-  assign out_valid = result.valid;
-  assign out_data = result.data;
-  assign result.ready = out_ready;
-  assign side.border_valid = border_valid;
-  assign side.border_entry = border_entry;
-  assign side.border_color = border_color;
-  assign unpin_valid = side.unpin_valid;
-  assign unpin_desc_entry = side.unpin_desc_entry;
-  assign unpin_samp_entry = side.unpin_samp_entry;
-  assign border_error_valid = side.border_error_valid;
-  assign border_error_record = side.border_error_record;
-  assign border_error_desc_entry = side.border_error_desc_entry;
-  assign border_error_samp_entry = side.border_error_samp_entry;
-  assign border_error_id = side.border_error_id;
-
-  abt_decode u_decode (
+  abt_decode_flat u_decode (
       .clk(clk),
       .rst_n(rst_n),
-      .pass_in(raw),
-      .pass_out(texel)
+      .pass_in_valid(in_valid),
+      .pass_in_data(in_data),
+      .pass_in_ready(in_ready),
+      .pass_out_valid(texel_valid),
+      .pass_out_data(texel_data),
+      .pass_out_ready(texel_ready)
   );
 
-  abt_filter u_filter (
+  abt_filter_flat u_filter (
       .clk(clk),
       .rst_n(rst_n),
-      .pass_in(texel),
-      .result_out(result),
-      .side(side)
+      .pass_in_valid(texel_valid),
+      .pass_in_data(texel_data),
+      .pass_in_ready(texel_ready),
+      .result_out_valid(out_valid),
+      .result_out_data(out_data),
+      .result_out_ready(out_ready),
+      .border_valid(border_valid),
+      .border_entry(border_entry),
+      .border_color(border_color),
+      .unpin_valid(unpin_valid),
+      .unpin_desc_entry(unpin_desc_entry),
+      .unpin_samp_entry(unpin_samp_entry),
+      .border_error_valid(border_error_valid),
+      .border_error_record(border_error_record),
+      .border_error_desc_entry(border_error_desc_entry),
+      .border_error_samp_entry(border_error_samp_entry),
+      .border_error_id(border_error_id)
   );
 endmodule

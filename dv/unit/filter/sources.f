@@ -11,3 +11,5 @@ rtl/units/abt_decode.sv
 rtl/units/abt_filter.sv
 rtl/chk/abt_decode_chk.sv
 rtl/chk/abt_filter_chk.sv
+syn/flat/abt_decode_flat.sv
+syn/flat/abt_filter_flat.sv

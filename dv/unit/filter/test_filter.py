@@ -325,7 +325,7 @@ async def run(dut, seed, kinds, count, stall, bad_borders=frozenset(), directed=
     borders = [sum(random_half(rng, False) << (16 * c) for c in range(4)) for _ in range(ENTRIES)]
     await load_borders(dut, borders)
     for entry in bad_borders:
-        word = dut.u_filter.u_border_ram.mem[entry]
+        word = dut.u_filter.u_unit.u_border_ram.mem[entry]
         word.value = int(word.value) ^ (1 << rng.randrange(65))
     if directed:
         quads = [Quad(rng, serial, borders, "directed", directed=case) for serial, case in enumerate(directed)]

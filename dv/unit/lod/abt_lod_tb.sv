@@ -1,4 +1,4 @@
-// Unit bench top: cube front followed by LOD, with flat ports for cocotb
+// Unit bench top: cube front followed by LOD, each through its flat-port shell
 module abt_lod_tb
   import abt_pkg::*;
 (
@@ -14,33 +14,25 @@ module abt_lod_tb
     input  logic       out_ready,
     output quad_lod_t  out_data
 );
-  abt_stream_if #(.payload_t(quad_dsc_t)) dsc_to_cube (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(quad_face_t)) cube_to_lod (.clk(clk), .rst_n(rst_n));
-  abt_stream_if #(.payload_t(quad_lod_t)) lod_to_addr (.clk(clk), .rst_n(rst_n));
-
-  assign dsc_to_cube.valid = in_valid;
-  assign dsc_to_cube.data = in_data;
-  assign in_ready = dsc_to_cube.ready;
-
-  assign face_valid = cube_to_lod.valid;
-  assign face_ready = cube_to_lod.ready;
-  assign face_data = cube_to_lod.data;
-
-  assign out_valid = lod_to_addr.valid;
-  assign out_data = lod_to_addr.data;
-  assign lod_to_addr.ready = out_ready;
-
-  abt_cube u_cube (
+  abt_cube_flat u_cube (
       .clk(clk),
       .rst_n(rst_n),
-      .quad_in(dsc_to_cube),
-      .quad_out(cube_to_lod)
+      .quad_in_valid(in_valid),
+      .quad_in_data(in_data),
+      .quad_in_ready(in_ready),
+      .quad_out_valid(face_valid),
+      .quad_out_data(face_data),
+      .quad_out_ready(face_ready)
   );
 
-  abt_lod u_lod (
+  abt_lod_flat u_lod (
       .clk(clk),
       .rst_n(rst_n),
-      .quad_in(cube_to_lod),
-      .quad_out(lod_to_addr)
+      .quad_in_valid(face_valid),
+      .quad_in_data(face_data),
+      .quad_in_ready(face_ready),
+      .quad_out_valid(out_valid),
+      .quad_out_data(out_data),
+      .quad_out_ready(out_ready)
   );
 endmodule

@@ -15,3 +15,5 @@ rtl/units/abt_lod_lane.sv
 rtl/units/abt_lod.sv
 rtl/chk/abt_cube_chk.sv
 rtl/chk/abt_lod_chk.sv
+syn/flat/abt_cube_flat.sv
+syn/flat/abt_lod_flat.sv

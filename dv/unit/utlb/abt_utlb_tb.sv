@@ -1,4 +1,4 @@
-// Unit bench top: the micro-TLB with flat ports for cocotb
+// Unit bench top: the micro-TLB through its flat-port shell
 module abt_utlb_tb
   import abt_pkg::*;
 (
@@ -26,35 +26,18 @@ module abt_utlb_tb
     input  logic                       mmu_rsp_page_size,
     input  logic       [          1:0] mmu_rsp_fault
 );
-  abt_xlate_if xlate (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_ctrl_if ctrl (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  assign xlate.req_valid = req_valid;
-  assign xlate.req_id = req_id;
-  assign xlate.req_vpn = req_vpn;
-  assign req_ready = xlate.req_ready;
-  assign rsp_valid = xlate.rsp_valid;
-  assign rsp_id = xlate.rsp_id;
-  assign rsp_ppn = xlate.rsp_ppn;
-  assign rsp_fault = xlate.rsp_fault;
-
-  assign ctrl.cfg = '0;
-  assign ctrl.texel_inval_pending = 1'b0;
-  assign ctrl.desc_inval_pending = 1'b0;
-  assign ctrl.desc_inval_go = 1'b0;
-  assign ctrl.tlb_inval_req = tlb_inval_req;
-
-  abt_utlb u_utlb (
+  abt_utlb_flat u_utlb (
       .clk(clk),
       .rst_n(rst_n),
-      .xlate(xlate),
-      .ctrl(ctrl),
+      .xlate_req_valid(req_valid),
+      .xlate_req_id(req_id),
+      .xlate_req_vpn(req_vpn),
+      .xlate_req_ready(req_ready),
+      .xlate_rsp_valid(rsp_valid),
+      .xlate_rsp_id(rsp_id),
+      .xlate_rsp_ppn(rsp_ppn),
+      .xlate_rsp_fault(rsp_fault),
+      .tlb_inval_req(tlb_inval_req),
       .mmu_req_valid(mmu_req_valid),
       .mmu_req_ready(mmu_req_ready),
       .mmu_req_id(mmu_req_id),

@@ -371,7 +371,7 @@ async def parity_error(dut):
     assert bench.walk_count() == 1
 
     # Flip one stored PPN bit of entry 0, the only valid entry
-    entry = dut.u_utlb.entry_q
+    entry = dut.u_utlb.u_unit.entry_q
     entry.value = int(entry.value) ^ (1 << 5)
     await RisingEdge(dut.clk)
     bench.request(2, vpn)
