@@ -1,5 +1,5 @@
-// Unit bench top: the miss table and fill engine with flat ports for cocotb, translating through
-// a TLB model on the ports or, with use_tlb set, through the micro-TLB and an MMU model
+// Unit bench top: the miss table and fill engine through their flat-port shell, translating
+// through a TLB model on the ports or, with use_tlb set, through the micro-TLB and an MMU model
 module abt_miss_tb
   import abt_pkg::*;
 (
@@ -74,31 +74,13 @@ module abt_miss_tb
     output err_count_t                   err_event,
     output perf_count_t                  perf_event
 );
-  abt_line_if line (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_xlate_if xlate (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_axi_rd_if client (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_stream_if #(
-      .payload_t(fault_rec_t)
-  ) fault_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
   // Tag stage and data store
-  assign line.alloc_valid = alloc_valid;
-  assign line.alloc_slot = alloc_slot;
-  assign line.alloc_line_va = alloc_line_va;
-  assign alloc_ready = line.alloc_ready;
-  assign alloc_spare = line.alloc_spare;
+  logic        [TAG_BANKS-1:0]                  bank_update_valid;
+  logic        [TAG_BANKS-1:0][TAG_INDEX_W-1:0] bank_update_index;
+  line_state_e [TAG_BANKS-1:0]                  bank_update_state;
+  logic        [TAG_BANKS-1:0]                  bank_update_xlate;
+  logic        [TAG_BANKS-1:0]                  bank_update_data_error;
+
   // The bench sees the one valid bank copy of the registered update as a slot
   always_comb begin
     update_valid = 1'b0;
@@ -107,67 +89,44 @@ module abt_miss_tb
     update_xlate = 1'b0;
     update_data_error = 1'b0;
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
-      if (line.update_valid[bank]) begin
+      if (bank_update_valid[bank]) begin
         update_valid = 1'b1;
-        update_slot = {TAG_BANK_W'(bank), line.update_index[bank]};
-        update_state = line.update_state[bank];
-        update_xlate = line.update_xlate[bank];
-        update_data_error = line.update_data_error[bank];
+        update_slot = {TAG_BANK_W'(bank), bank_update_index[bank]};
+        update_state = bank_update_state[bank];
+        update_xlate = bank_update_xlate[bank];
+        update_data_error = bank_update_data_error[bank];
       end
     end
   end
-  assign line.refetch_valid = refetch_valid;
-  assign line.refetch_slot = refetch_slot;
-  assign line.refetch_line_va = refetch_line_va;
-  assign line.refetch_va_bad = refetch_va_bad;
-  assign refetch_ready = line.refetch_ready;
-  assign fill_valid = line.fill_valid;
-  assign fill_slot = line.fill_slot;
-  assign fill_half = line.fill_half;
-  assign fill_data = line.fill_data;
-  assign line.head_state = '{default: LINE_INVALID};
-  assign line.head_state_bad = '0;
-  assign line.head_xlate = '0;
-  assign line.head_line_va = '0;
-  assign line.head_slot = '0;
-  assign line.release_valid = 1'b0;
-  assign line.release_line = '0;
-  assign line.release_slot = '0;
 
   // TLB model on the ports, or the micro-TLB
-  abt_xlate_if tlb (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  abt_ctrl_if ctrl (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  err_count_t tlb_err;
+  logic             miss_xlate_req_valid;
+  logic             miss_xlate_req_ready;
+  logic [      7:0] miss_xlate_req_id;
+  logic [VPN_W-1:0] miss_xlate_req_vpn;
+  logic             tlb_req_ready;
+  logic             tlb_rsp_valid;
+  logic [      7:0] tlb_rsp_id;
+  logic [PPN_W-1:0] tlb_rsp_ppn;
+  logic             tlb_rsp_fault;
 
-  assign xlate_req_valid = xlate.req_valid;
-  assign xlate_req_id = xlate.req_id;
-  assign xlate_req_vpn = xlate.req_vpn;
-  assign tlb.req_valid = use_tlb && xlate.req_valid;
-  assign tlb.req_id = xlate.req_id;
-  assign tlb.req_vpn = xlate.req_vpn;
-  assign xlate.req_ready = use_tlb ? tlb.req_ready : xlate_req_ready;
-  assign xlate.rsp_valid = use_tlb ? tlb.rsp_valid : xlate_rsp_valid;
-  assign xlate.rsp_id = use_tlb ? tlb.rsp_id : xlate_rsp_id;
-  assign xlate.rsp_ppn = use_tlb ? tlb.rsp_ppn : xlate_rsp_ppn;
-  assign xlate.rsp_fault = use_tlb ? tlb.rsp_fault : xlate_rsp_fault;
+  assign xlate_req_valid = miss_xlate_req_valid;
+  assign xlate_req_id = miss_xlate_req_id;
+  assign xlate_req_vpn = miss_xlate_req_vpn;
+  assign miss_xlate_req_ready = use_tlb ? tlb_req_ready : xlate_req_ready;
 
-  assign ctrl.cfg = '0;
-  assign ctrl.texel_inval_pending = 1'b0;
-  assign ctrl.desc_inval_pending = 1'b0;
-  assign ctrl.desc_inval_go = 1'b0;
-  assign ctrl.tlb_inval_req = 1'b0;
-
-  abt_utlb u_utlb (
+  abt_utlb_flat u_utlb (
       .clk(clk),
       .rst_n(rst_n),
-      .xlate(tlb),
-      .ctrl(ctrl),
+      .xlate_req_valid(use_tlb && miss_xlate_req_valid),
+      .xlate_req_id(miss_xlate_req_id),
+      .xlate_req_vpn(miss_xlate_req_vpn),
+      .xlate_req_ready(tlb_req_ready),
+      .xlate_rsp_valid(tlb_rsp_valid),
+      .xlate_rsp_id(tlb_rsp_id),
+      .xlate_rsp_ppn(tlb_rsp_ppn),
+      .xlate_rsp_fault(tlb_rsp_fault),
+      .tlb_inval_req(1'b0),
       .mmu_req_valid(mmu_req_valid),
       .mmu_req_ready(mmu_req_ready),
       .mmu_req_id(mmu_req_id),
@@ -179,34 +138,56 @@ module abt_miss_tb
       .mmu_rsp_page_size(mmu_rsp_page_size),
       .mmu_rsp_fault(mmu_rsp_fault),
       .inval_done(),
-      .err_event(tlb_err)
+      .err_event()
   );
 
-  // Descriptor client
-  assign client.ar_valid = client_ar_valid;
-  assign client.ar_id = client_ar_id;
-  assign client.ar_addr = client_ar_addr;
-  assign client.ar_len = client_ar_len;
-  assign client_ar_ready = client.ar_ready;
-  assign client_r_valid = client.r_valid;
-  assign client_r_id = client.r_id;
-  assign client_r_data = client.r_data;
-  assign client_r_resp = client.r_resp;
-  assign client_r_last = client.r_last;
-
   // Fault records
-  assign fault_valid = fault_out.valid;
-  assign fault_out.ready = fault_ready;
-  assign fault_kind = fault_out.data.kind;
-  assign fault_status = fault_out.data.status;
-  assign fault_address = fault_out.data.address;
+  fault_rec_t fault_data;
 
-  abt_miss u_miss (
+  assign fault_kind = fault_data.kind;
+  assign fault_status = fault_data.status;
+  assign fault_address = fault_data.address;
+
+  abt_miss_flat u_miss (
       .clk(clk),
       .rst_n(rst_n),
-      .line(line),
-      .xlate(xlate),
-      .client(client),
+      .alloc_valid(alloc_valid),
+      .alloc_slot(alloc_slot),
+      .alloc_line_va(alloc_line_va),
+      .alloc_ready(alloc_ready),
+      .alloc_spare(alloc_spare),
+      .update_valid(bank_update_valid),
+      .update_index(bank_update_index),
+      .update_state(bank_update_state),
+      .update_xlate(bank_update_xlate),
+      .update_data_error(bank_update_data_error),
+      .refetch_valid(refetch_valid),
+      .refetch_slot(refetch_slot),
+      .refetch_line_va(refetch_line_va),
+      .refetch_ready(refetch_ready),
+      .refetch_va_bad(refetch_va_bad),
+      .fill_valid(fill_valid),
+      .fill_slot(fill_slot),
+      .fill_half(fill_half),
+      .fill_data(fill_data),
+      .xlate_req_valid(miss_xlate_req_valid),
+      .xlate_req_id(miss_xlate_req_id),
+      .xlate_req_vpn(miss_xlate_req_vpn),
+      .xlate_req_ready(miss_xlate_req_ready),
+      .xlate_rsp_valid(use_tlb ? tlb_rsp_valid : xlate_rsp_valid),
+      .xlate_rsp_id(use_tlb ? tlb_rsp_id : xlate_rsp_id),
+      .xlate_rsp_ppn(use_tlb ? tlb_rsp_ppn : xlate_rsp_ppn),
+      .xlate_rsp_fault(use_tlb ? tlb_rsp_fault : xlate_rsp_fault),
+      .client_ar_valid(client_ar_valid),
+      .client_ar_id(client_ar_id),
+      .client_ar_addr(client_ar_addr),
+      .client_ar_len(client_ar_len),
+      .client_ar_ready(client_ar_ready),
+      .client_r_valid(client_r_valid),
+      .client_r_id(client_r_id),
+      .client_r_data(client_r_data),
+      .client_r_resp(client_r_resp),
+      .client_r_last(client_r_last),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),
@@ -220,7 +201,9 @@ module abt_miss_tb
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
-      .fault_out(fault_out),
+      .fault_out_valid(fault_valid),
+      .fault_out_data(fault_data),
+      .fault_out_ready(fault_ready),
       .err_event(err_event),
       .perf_event(perf_event)
   );

@@ -24,3 +24,5 @@ rtl/units/abt_utlb.sv
 rtl/chk/abt_miss_chk.sv
 rtl/chk/abt_miss_refetch_chk.sv
 rtl/chk/abt_utlb_chk.sv
+syn/flat/abt_utlb_flat.sv
+syn/flat/abt_miss_flat.sv

@@ -614,7 +614,7 @@ async def entry_word_errors(dut):
     """Single-bit errors in entry fields are corrected; double-bit errors end the line in ERROR."""
     bench = Bench(dut, seed=31)
     await bench.start()
-    miss = dut.u_miss
+    miss = dut.u_miss.u_unit
     vpn = 0x0AAAA5555
     bench.map_page(vpn, 0x0333333)
     bench.tlb_latency = (40, 40)
@@ -753,7 +753,7 @@ async def refetch_entry_errors(dut):
     data flag through its second copy of the slot."""
     bench = Bench(dut, seed=34)
     await bench.start()
-    miss = dut.u_miss
+    miss = dut.u_miss.u_unit
     refetch_ar, refetch_data = 5, 6
     vpn = 0x0ABCDEF01
     bench.map_page(vpn, 0x0123456)
@@ -846,7 +846,7 @@ async def refetch_lost_before_pending(dut):
     of the slot, so the data store head waiting on the slot sees it leave READY."""
     bench = Bench(dut, seed=37)
     await bench.start()
-    miss = dut.u_miss
+    miss = dut.u_miss.u_unit
     vpn = 0x0DEC0DE01
     bench.map_page(vpn, 0x0777777)
     bench.axi_latency = (120, 120)
@@ -889,7 +889,7 @@ async def meta_errors_together(dut):
     loses its own word. Both then close the line with the data flag."""
     bench = Bench(dut, seed=39)
     await bench.start()
-    miss = dut.u_miss
+    miss = dut.u_miss.u_unit
     vpn = 0x0BEEFCAFE
     bench.map_page(vpn, 0x0135791)
     bench.axi_latency = (120, 120)
