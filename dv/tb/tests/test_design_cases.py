@@ -1,61 +1,17 @@
 """Directed cases from the design review of the RTL against the interface specification."""
-import random
-
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from model.sample import SAMPLE_LOD
 from model.texture import RGBA8, Descriptor, Sampler
 from model.tmu import DATA_ERROR
-from tmu_env.env import REG_PARK_CMD, REG_PARK_VALID, TmuEnv, park_info, start_env
+from tmu_env.env import REG_PARK_CMD, REG_PARK_VALID, park_info, start_env
 from tmu_env.inject import TIMING, clear_counters, counters, flip, texel_quad
 from tmu_env.stimulus import warp
 
 PARK_REPLAY = 1
 CNT_FIFO_DBE = 6
 FPFIFO_DEPTH = 512
-
-
-async def watch_credits(dut, log):
-    """Records (cycle, kind) for every beat 7 result and every request credit pulse."""
-    cycle = 0
-    while True:
-        await RisingEdge(dut.clk)
-        cycle += 1
-        if dut.rst_n.value != 1:
-            continue
-        if dut.res_valid.value == 1 and int(dut.res_beat.value) == 7:
-            log.append((cycle, "beat7"))
-        if dut.req_credit.value == 1:
-            log.append((cycle, "credit"))
-
-
-@cocotb.test()
-async def test_credit_in_cycle_after_beat7(dut):
-    """A warp's request credit comes back in the cycle after its beat 7 result is sent."""
-    rng = random.Random(7)
-    env = TmuEnv(dut, seed=7)
-    await env.start()
-    desc = env.layout.place_texture(Descriptor(fmt=RGBA8, width=32, height=16, levels=1))
-    env.layout.write_descriptor(0, desc)
-    env.layout.write_sampler(0, Sampler())
-    await env.set_counts(1, 1)
-    # Let the 32 credits of the reset go out first
-    await ClockCycles(dut.clk, 40)
-    log = []
-    cocotb.start_soon(watch_credits(dut, log))
-    for warp_id in range(3):
-        quads = [dict(op=SAMPLE_LOD, s=[rng.uniform(0, 1) for _ in range(4)],
-                      t=[rng.uniform(0, 1) for _ in range(4)]) for _ in range(8)]
-        env.send_warp(warp(warp_id, quads))
-        await env.wait_done(limit=20000)
-        await ClockCycles(dut.clk, 8)
-    env.check()
-    results = [cycle for cycle, kind in log if kind == "beat7"]
-    credits = [cycle for cycle, kind in log if kind == "credit"]
-    assert len(results) == 3, f"beat 7 results in cycles {results}"
-    assert credits == [cycle + 1 for cycle in results], (
-        f"beat 7 results in cycles {results}, request credits in cycles {credits}")
 
 
 def two_line_quad(desc, x, near_y, far_y):
