@@ -165,6 +165,9 @@ the last act of a test is counted.
      - ``invalidate``, ``resource/fills_128``, ``credits``
    * - ``test_reset``
      - ``reset``, ``credits``
+   * - ``test_update_window``
+     - ``invalidate``, ``reset``, ``inject`` (bus errors and walk faults),
+       ``resource/locked_set``
    * - ``test_cover``
      - every ``sample`` bin in one sweep, ``inject/xlate_permission``,
        ``inject/tlb_parity``, ``counter/tlb_parity``, ``counter/req_dbe``,
@@ -298,6 +301,59 @@ memory and walk timing.
    * - eight failing fills whose last beats interleave on the R channel, so
        their records must enter the queue in the order those beats arrived
      - ``test_fault_bursts:test_fill_records_in_arrival_order``
+
+Line state updates at the end of a fill
+=======================================
+
+When the last beat of a line fill arrives, or the fill's walk faults, the miss
+table sends the tag stage the line's new state (READY, or ERROR). Such an update
+must never land on a line that a clear point or a reset has dealt with in the
+meantime. ``test_update_window`` holds the fill's burst in the L2 model (or its
+walk in the MMU model) and releases it so that the last beat is taken at a
+chosen rising edge. The event under test is then placed at every offset from
+four cycles before to four cycles after that edge. Each test runs once for
+every kind of fill: OKAY, SLVERR, DECERR and a translation fault. Only the first
+fill of the line fails, because the L2 model chooses the response when it takes
+the AR and the error range is removed right after, and the page is mapped right
+after the faulting walk response. A quad that reads the line after the clear
+must therefore see a good line, and one that still sees the old error is caught
+by the scoreboard.
+
+.. list-table:: Update window tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Event and traffic
+   * - ``test_invalidate_stalled_quad``
+     - INVALIDATE.TEXEL_CACHE written at the offset. The quad that allocated
+       the line also reads a new line of a set whose 16 resident ways have
+       uncorrectable counts, so it waits at the tag stage with its allocation
+       made, and the clear point follows the state update by a few cycles.
+   * - ``test_invalidate_hits_on_set``
+     - The same write, while the quad that allocated the line waits in the
+       footprint FIFO and three warps hit six resident lines of the line's
+       set and allocate four new ones around the last beat.
+   * - ``test_own_clear_near_last_beat``
+     - The tag stage's own clear point, with the quad of the first test
+       waiting. The offset runs from the cycle in which the tag stage's lock
+       wait count (read through its hierarchy name) reaches 1,024 to the last
+       beat.
+   * - ``test_reset_near_last_beat``
+     - Reset asserted at the offset, with the traffic of the second test.
+
+Every case checks each result against the model, and that the line is
+fetched exactly once after its last beat (by the quads after the clear). It
+compares the fault records (one LINE_BUS record per failing fill and one
+parked record for a faulting quad in the FIFO) and the error counters with
+what the ports showed: BUS_ERROR and XLATE_FAULT count the failing bursts and
+walks, META_ERROR is 16 in the stalled tests and every other counter is zero.
+PERF_RBEATS must equal the R beats taken and PERF_MISSES the line ARs plus the
+faulting walks. After a clear point every reference count word must hold
+zero. After a reset the test checks the request credits, zero counters, an
+empty fault queue, no park slot in use and STATUS IDLE, and then fetches and
+checks the same lines again. A case that hangs fails by the testbench's
+watchdog, and a quad of the stalled tests that parks fails at once.
 
 Specification checks
 ====================

@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from model.sample import SAMPLE_LOD
 from model.texture import RGBA8, Descriptor, Sampler
 from model.tmu import BUS_ERROR, FAULT_LINE_BUS, FAULT_XLATE, XLATE_FAULT, Prediction, Record
+from tmu_env.coverage import event_hook
 from tmu_env.env import (
     CNT_BUS_ERROR,
     CNT_XLATE_FAULT,
@@ -372,6 +373,7 @@ async def stalled_case(env, desc, geometry, kind, offset, action):
                                                                   tile_quad(desc, geometry.lockers[0])]
     env.send_warp(warp(41, behind))
     held = await case.catch()
+    event_hook("locked_set")
     watch = cocotb.start_soon(case.watch_clear(8000))
     if action == "invalidate":
         last = env.clock.now + 16
