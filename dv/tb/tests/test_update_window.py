@@ -18,7 +18,7 @@ from tmu_env.env import (
     REG_STATUS,
     start_env,
 )
-from tmu_env.inject import CNT_META_ERROR, LINES_PER_TAG_BANK, counters, flip_count, tag_bank, texel_quad
+from tmu_env.inject import CNT_META_ERROR, LINES_PER_TAG_BANK, counters, flip_count, handle_int, tag_bank, texel_quad
 from tmu_env.memory import RESP_DECERR, RESP_OKAY, RESP_SLVERR
 from tmu_env.stimulus import warp
 from tmu_env.timing import (
@@ -120,8 +120,7 @@ def count_snapshot(dut):
     for bank in range(TAG_BANKS):
         unit = tag_bank(dut, bank)
         for line in range(LINES_PER_TAG_BANK):
-            value = unit.count_code_q[line].value
-            values[(bank, line)] = int(value) if value.is_resolvable else None
+            values[(bank, line)] = handle_int(unit.count_code_q[line])
     return values
 
 
@@ -197,7 +196,7 @@ async def clean(env):
 
 
 class Marks:
-    """Where the L2, MMU and scoreboard logs stood when a case started."""
+    """Where the L2 and MMU logs stood when a case started."""
 
     def __init__(self, env):
         self.ars = len(env.memory.ar_log)
@@ -270,7 +269,7 @@ class Case:
         """The last beat or walk response came at the planned edge."""
         env = self.env
         if self.kind == "xlate":
-            seen = [cycle for cycle, _, vpn in env.mmu.response_log if vpn == self.fill_va >> 12 and cycle > 0]
+            seen = [cycle for cycle, _, vpn in env.mmu.response_log if vpn == self.fill_va >> 12]
         else:
             seen = [cycle for cycle, _, addr, _ in env.memory.completed[marks.completed :] if addr == self.fill_pa]
         assert self.last in seen, f"last beat of the fill at {seen}, planned for edge {self.last}"
@@ -300,10 +299,10 @@ class Case:
         rbeats = await env.read(REG_PERF_RBEATS)
         misses = await env.read(REG_PERF_MISSES)
         line_ars = sum(1 for _, arid, _, _ in env.memory.ar_log[marks.ars :] if arid < 0x80)
-        # every allocation starts one fill, or one walk that faults (the faulting page holds one line)
         wrong = {n: (values[n], want[n]) for n in range(ERROR_COUNTERS) if values[n] != want[n]}
         if rbeats != env.memory.r_beats - marks.r_beats:
             wrong["PERF_RBEATS"] = (rbeats, env.memory.r_beats - marks.r_beats)
+        # every allocation starts one fill, or one walk that faults (the faulting page holds one line)
         if misses != line_ars + faults:
             wrong["PERF_MISSES"] = (misses, line_ars + faults)
         assert not wrong, f"counters (read, expected) by index: {wrong}"
@@ -347,7 +346,6 @@ async def wait_unparked(env, limit=20000):
         if parked:
             record = await env.read_fault()
             raise AssertionError(f"a warp parked (PARK_VALID {parked:#x}), head record {record}")
-        env.watchdog.kick()
     raise AssertionError(f"{env.scoreboard.outstanding} beats without a result after {limit} cycles")
 
 
@@ -466,7 +464,7 @@ async def streaming_case(env, desc, geometry, kind, offset, action):
 
 
 async def replay_parked(env, limit=400):
-    """Maps nothing (the fault is already gone), replays the warp parked on the line and returns its warp id."""
+    """Replays the warp parked on the faulting line, whose page is mapped by now, and returns its warp id."""
     for _ in range(limit):
         valid = await env.read(REG_PARK_VALID)
         if valid:
