@@ -82,8 +82,11 @@ async def run_warp(env, beats, limit=20000):
 
 
 def handle_int(handle):
-    value = handle.value
-    return int(value) if value.is_resolvable else None
+    # int() of a 144-bit word is about ten times faster than is_resolvable, which builds every bit
+    try:
+        return int(handle.value)
+    except ValueError:
+        return None
 
 
 def flip(handle, bits, kind=None):
