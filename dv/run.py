@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Builds and runs every testbench, then prints one 'N passed, N failed' line."""
 import argparse
-import concurrent.futures
+import ast
 import copy
+import heapq
 import os
 import subprocess
 import sys
+import threading
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
@@ -14,6 +16,82 @@ TB = ROOT / "dv" / "tb"
 UNIT = ROOT / "dv" / "unit"
 COVERAGE_DATA = "coverage.dat"
 COVER_POINTS = "cover_points.json"
+# Seconds per unit bench (build and run, dv/run.py --skip-top --jobs 2) and per top-level module
+# or test function (dv/run.py --skip-unit --jobs 3), both on a loaded machine. Only their order
+# matters: the heaviest ready job starts first, so that the longest one does not start last.
+# For the top level, the results files of an earlier run in the same build folder take precedence.
+MEASURED_SECONDS = {
+    "unit:dsc": 237,
+    "unit:cache": 159,
+    "unit:filter": 150,
+    "unit:lod": 112,
+    "unit:addr": 109,
+    "unit:ctrl": 90,
+    "unit:miss": 55,
+    "unit:utlb": 53,
+    "top:test_ecc_rate.test_data_error_rate": 1102,
+    "top:test_perf.test_axi_read_utilisation": 188,
+    "top:test_perf.test_bilinear_throughput_16_textures": 138,
+    "top:test_review": 130,
+    "top:test_perf.test_bilinear_throughput": 125,
+    "top:test_soak.test_soak_mixed": 88,
+    "top:test_model_cases.test_stalled_compare_keeps_bypass": 84,
+    "top:test_fault_corners": 77,
+    "top:test_memory.test_many_fills_outstanding": 76,
+    "top:test_update_window.test_reset_near_last_beat": 74,
+    "top:test_soak.test_soak_fault_pressure": 72,
+    "top:test_parity.test_fifo_payload_last_pass": 66,
+    "top:test_ordering": 64,
+    "top:test_fault_bursts": 64,
+    "top:test_parity.test_fifo_payload_first_pass": 63,
+    "top:test_parity.test_state_parity_reused_slot": 57,
+    "top:test_ecc_rate.test_anisotropic_recovery": 57,
+    "top:test_cover": 56,
+    "top:test_spec_registers": 55,
+    "top:test_model_cases.test_invalidate_with_quad_stalled_at_tag": 50,
+    "top:test_dsc_meta": 49,
+    "top:test_soak.test_soak_reset": 48,
+    "top:test_errors": 46,
+    "top:test_model_cases.test_fifo_payload_error_end_of_quad": 40,
+    "top:test_model_cases.test_locked_set_clears_without_invalidate": 34,
+    "top:test_park": 33,
+    "top:test_model_cases.test_stale_slot_address_refetch": 33,
+    "top:test_spec_sampling": 32,
+    "top:test_model_cases.test_kill_mark_bypass": 31,
+    "top:test_memory.test_walks_and_page_sizes": 29,
+    "top:test_ecc": 28,
+    "top:test_model_cases.test_invalidate_with_hit_held_at_tag": 28,
+    "top:test_random": 27,
+    "top:test_parity.test_fifo_side_one_copy": 27,
+    "top:test_update_window.test_invalidate_hits_on_set": 24,
+    "top:test_update_window.test_own_clear_near_last_beat": 23,
+    "top:test_parity.test_tag_parity": 19,
+    "top:test_parity.test_state_parity_at_head": 19,
+    "top:test_reset": 15,
+    "top:test_memory.test_out_of_order_fills": 14,
+    "top:test_perf.test_miss_latency": 14,
+    "top:test_model_cases.test_cancel_before_park_applied": 14,
+    "top:test_parity.test_request_ram_errors": 12,
+    "top:test_parity.test_reference_count_errors": 12,
+    "top:test_nearest": 12,
+    "top:test_parity.test_state_parity_fill_in_flight": 11,
+    "top:test_prefetch": 11,
+    "top:test_update_window.test_invalidate_stalled_quad": 9,
+    "top:test_model_cases.test_refetch_pending_at_detect": 8,
+    "top:test_model_cases.test_bad_count_cleared_under_traffic": 8,
+    "top:test_memory.test_invalidate": 7,
+    "top:test_cube": 7,
+    "top:test_parity.test_miss_entry_double_bit": 5,
+    "top:test_design_cases": 3,
+    "top:test_smoke": 2,
+    "top:test_counters": 1,
+}
+# Modules run as one simulation per test function, because one module would be the longest job
+SPLIT_MODULES = ("test_ecc_rate", "test_memory", "test_model_cases", "test_parity", "test_perf", "test_soak",
+                 "test_update_window")
+# A module or bench that has not been timed yet is taken as a long one, so that it starts early
+DEFAULT_MODULE_SECONDS = 300
+DEFAULT_UNIT_SECONDS = 120
 
 
 def file_list(*names):
@@ -53,16 +131,98 @@ def parse_results(xml_path, bench):
     return outcomes
 
 
-def run_parallel(run_one, items, jobs):
-    """Runs every item on its own thread and joins the outcomes in item order."""
-    outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for result in pool.map(run_one, items):
-            outcomes += result
-    return outcomes
+class Scheduler:
+    """Runs jobs on a fixed number of threads, always the heaviest job that is ready first.
+
+    A job may add further jobs, as the top-level build adds its test modules, so the modules
+    start as soon as their simulator exists while the unit benches still run.
+    """
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.ready = []
+        self.running = 0
+        self.count = 0
+        self.results = {}
+        self.condition = threading.Condition()
+
+    def add(self, key, weight, job):
+        with self.condition:
+            heapq.heappush(self.ready, (-weight, self.count, key, job))
+            self.count += 1
+            self.condition.notify()
+
+    def _worker(self):
+        while True:
+            with self.condition:
+                while not self.ready and self.running:
+                    self.condition.wait()
+                if not self.ready:
+                    self.condition.notify_all()
+                    return
+                _, _, key, job = heapq.heappop(self.ready)
+                self.running += 1
+            try:
+                result = job()
+            except Exception as error:  # a job that crashes is a failure, not a hang
+                result = [(f"{key}", False, f"runner error: {error}")]
+            with self.condition:
+                self.results[key] = result
+                self.running -= 1
+                self.condition.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self._worker) for _ in range(max(1, self.jobs))]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        return self.results
 
 
-def run_top(build, selected, seed, jobs, coverage=False):
+def weight_of(key, measured, default):
+    """Seconds a module took in the last run in this build folder, else in the table."""
+    return measured.get(key, MEASURED_SECONDS.get(key, default))
+
+
+def measured_seconds(folder):
+    """Seconds of an earlier top-level run per module and per test function, from its results files."""
+    seconds = {}
+    for xml in folder.glob("*.xml"):
+        try:
+            cases = list(ET.parse(xml).getroot().iter("testcase"))
+        except ET.ParseError:
+            continue
+        module = xml.stem.split(".")[0]
+        for case in cases:
+            time = float(case.get("time", 0) or 0)
+            function = case.get("name", "").split("/")[0]
+            for key in (f"top:{module}", f"top:{module}.{function}"):
+                seconds[key] = seconds.get(key, 0.0) + time
+    return seconds
+
+
+def test_functions(module):
+    """Names of the cocotb tests of a module, in file order, read from its source."""
+    tree = ast.parse((TB / "tests" / f"{module}.py").read_text())
+    names = []
+    for node in tree.body:
+        if isinstance(node, (ast.FunctionDef, ast.AsyncFunctionDef)):
+            for decorator in node.decorator_list:
+                target = decorator.func if isinstance(decorator, ast.Call) else decorator
+                if isinstance(target, ast.Attribute) and target.attr == "test":
+                    names.append(node.name)
+                    break
+    return names
+
+
+def add_top(scheduler, build, selected, seed, coverage=False):
+    """Adds the top-level build, which adds the simulations of the test modules when it has built.
+
+    A module listed in SPLIT_MODULES runs one simulation per test function, so that its tests
+    run side by side. cocotb seeds every test from its own name, so a test draws the same
+    numbers alone as in the whole module.
+    """
     from cocotb_tools.runner import get_runner
 
     runner = get_runner("verilator")
@@ -72,42 +232,58 @@ def run_top(build, selected, seed, jobs, coverage=False):
         if str(path) not in sys.path:
             sys.path.insert(0, str(path))
     sources = file_list("rtl/abt_tmu.f", "rtl/chk.f")
-    try:
-        runner.build(
-            sources=sources,
-            hdl_toplevel="abt_tmu",
-            build_dir=build_dir,
-            build_args=[
-                "--assert",
-                "-Wno-fatal",
-                "-Wno-DECLFILENAME",
-                "-O2",
-                "--x-assign", "unique",
-                "--x-initial", "unique",
-                "-j", os.environ.get("ABT_BUILD_JOBS", str(os.cpu_count() or 2)),
-                "--public-flat-rw",
-            ]
-            + (["--coverage-line"] if coverage else []),
-            log_file=build_dir / "build.log",
-        )
-    except Exception as error:  # a bench that does not build is a failure
-        return [("top:build", False, str(error))]
-
     modules = sorted(p.stem for p in (TB / "tests").glob("test_*.py"))
     modules = [m for m in modules if not selected or any(s in m for s in selected)]
+    measured = measured_seconds(build_dir)
+    simulations = []
+    for module in modules:
+        names = test_functions(module) if module in SPLIT_MODULES else []
+        simulations += [(module, name) for name in names] or [(module, None)]
 
-    def run_module(module):
-        xml = build_dir / f"{module}.xml"
-        xml.unlink(missing_ok=True)
-        test_dir = build_dir / "run" / module
+    def build_job():
+        try:
+            runner.build(
+                sources=sources,
+                hdl_toplevel="abt_tmu",
+                build_dir=build_dir,
+                build_args=[
+                    "--assert",
+                    "-Wno-fatal",
+                    "-Wno-DECLFILENAME",
+                    "-O2",
+                    "--x-assign", "unique",
+                    "--x-initial", "unique",
+                    "-j", os.environ.get("ABT_BUILD_JOBS", str(os.cpu_count() or 2)),
+                    "--public-flat-rw",
+                ]
+                + (["--coverage-line"] if coverage else []),
+                log_file=build_dir / "build.log",
+            )
+        except Exception as error:  # a bench that does not build is a failure
+            return [("top:build", False, str(error))]
+        for module in modules:
+            # Counts of an earlier run must not add to this one, whether it ran whole or in parts
+            for stale in (COVERAGE_DATA, COVER_POINTS):
+                for path in (build_dir / "run" / module).glob(f"**/{stale}"):
+                    path.unlink()
+            for stale in build_dir.glob(f"{module}.*xml"):
+                stale.unlink()
+        for module, name in simulations:
+            key = f"top:{module}" + (f".{name}" if name else "")
+            weight = weight_of(key, measured, DEFAULT_MODULE_SECONDS)
+            scheduler.add(key, weight, lambda module=module, name=name: run_module(module, name))
+        return []
+
+    def run_module(module, name):
+        stem = module + (f".{name}" if name else "")
+        xml = build_dir / f"{stem}.xml"
+        test_dir = build_dir / "run" / module / (name or "")
         test_dir.mkdir(parents=True, exist_ok=True)
-        # Counts of an earlier run must not add to this one
-        for stale in (COVERAGE_DATA, COVER_POINTS):
-            (test_dir / stale).unlink(missing_ok=True)
         try:
             # Runner objects keep per-run state, so every thread takes its own copy
             copy.deepcopy(runner).test(
                 test_module=module,
+                test_filter=rf"\.{name}(/.*)?$" if name else None,
                 hdl_toplevel="abt_tmu",
                 build_dir=build_dir,
                 test_dir=test_dir,
@@ -118,19 +294,21 @@ def run_top(build, selected, seed, jobs, coverage=False):
                     f"+verilator+seed+{seed}",
                     f"+verilator+coverage+file+{test_dir / COVERAGE_DATA}",
                 ],
-                log_file=build_dir / f"{module}.log",
+                log_file=build_dir / f"{stem}.log",
             )
         except Exception as error:
             # A checker that stops the simulation still leaves the earlier results
             result = parse_results(xml, f"top:{module}") if xml.exists() else []
             note = str(error).splitlines()[0] if str(error) else "simulator stopped"
-            return result + [(f"top:{module}", False, note)]
+            return result + [(f"top:{stem}", False, note)]
         return parse_results(xml, f"top:{module}")
 
-    return run_parallel(run_module, modules, jobs)
+    # The build gates every simulation, so it goes first
+    scheduler.add("top:build", float("inf"), build_job)
+    return ["top:build"] + [f"top:{module}" + (f".{name}" if name else "") for module, name in simulations]
 
 
-def run_unit(build, selected, jobs, coverage=False):
+def add_unit(scheduler, build, selected, coverage=False):
     benches = sorted(p for p in UNIT.iterdir() if (p / "Makefile").exists())
     benches = [b for b in benches if not selected or any(s in b.name for s in selected)]
 
@@ -153,7 +331,11 @@ def run_unit(build, selected, jobs, coverage=False):
             result.append((f"unit:{bench.name}:make", False, f"exit {status.returncode}, see {log.name}"))
         return result
 
-    return run_parallel(run_bench, benches, jobs)
+    for bench in benches:
+        # Their results files time the simulation alone, while the build takes most of a bench's time
+        weight = MEASURED_SECONDS.get(f"unit:{bench.name}", DEFAULT_UNIT_SECONDS)
+        scheduler.add(f"unit:{bench.name}", weight, lambda b=bench: run_bench(b))
+    return [f"unit:{bench.name}" for bench in benches]
 
 
 def main():
@@ -171,11 +353,19 @@ def main():
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    outcomes = []
+    # Unit benches and top-level modules share one pool, so the benches run while the top level builds
+    scheduler = Scheduler(args.jobs)
+    keys = []
     if not args.skip_unit:
-        outcomes += run_unit(build, args.only, args.jobs, args.coverage)
+        keys += add_unit(scheduler, build, args.only, args.coverage)
     if not args.skip_top:
-        outcomes += run_top(build, args.only, args.seed, args.jobs, args.coverage)
+        keys += add_top(scheduler, build, args.only, args.seed, args.coverage)
+    results = scheduler.run()
+    outcomes = []
+    # A top level that did not build reports that alone, as its modules never started
+    unbuilt = any(not ok for _, ok, _ in results.get("top:build", []))
+    for key in keys:
+        outcomes += results.get(key, [] if unbuilt else [(key, False, "did not run")])
 
     listed = known_failures()
     passed = failed = unexpected = 0
