@@ -5,6 +5,7 @@ Every test also runs once on an unchanged copy, and a mutant is killed only when
 that passes there fails (or goes missing) with the mutant applied.
 """
 import argparse
+import importlib.util
 import json
 import os
 import re
@@ -108,6 +109,14 @@ def run_test(copy, test, timeout, make_jobs):
         "timed_out": timed_out,
         "seconds": round(time.monotonic() - started),
     }
+
+
+def runner_seconds():
+    """The test runner's table of seconds per bench and module (dv/run.py, which this file's name hides)."""
+    spec = importlib.util.spec_from_file_location("test_runner", ROOT / "dv" / "run.py")
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    return runner.MEASURED_SECONDS
 
 
 def fresh_copy(snapshot, copy):
@@ -254,8 +263,11 @@ def main():
     earlier = build / "results.json"
     seconds = json.loads(earlier.read_text())["baselines"] if earlier.exists() else {}
 
+    measured = runner_seconds()
+
     def weight(test):
-        default = 600 if test.startswith("top:") else 120
+        # Without an earlier run here, the test runner's table of bench times orders them
+        default = measured.get(test, 600 if test.startswith("top:") else 120)
         return -seconds.get(test, {}).get("seconds", default)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
