@@ -510,15 +510,47 @@ async def after_reset(env, desc, geometry, case):
 
 # Tests
 
+async def recover(env, fill_va, limit=200):
+    """After a failed case: replays a parked warp, waits for every result and forgets the mismatches."""
+    env.memory.clear_errors()
+    env.mmu.clear_fault(fill_va)
+    env.mmu.latency = WALK_LATENCY
+    env.gate.shut = False
+    env.gate.release_all(env.clock.now + 1)
+    for _ in range(limit):
+        parked = await env.read(REG_PARK_VALID)
+        if parked:
+            await env.write(REG_PARK_CMD, (parked.bit_length() - 1) | (PARK_REPLAY << 4))
+        elif not env.driver.busy and env.scoreboard.outstanding == 0:
+            break
+        await ClockCycles(env.dut.clk, 50)
+    else:
+        raise AssertionError(f"{env.scoreboard.outstanding} beats still without a result after a failed case")
+    env.scoreboard.errors.clear()
+    env.scoreboard.overrides.clear()
+
+
+async def sweep(env, desc, geometry, kind, run_case, action):
+    """Runs every offset, so that one failing offset does not hide the others, and fails with all of them."""
+    failures = []
+    for offset in OFFSETS:
+        try:
+            await run_case(env, desc, geometry, kind, offset, action)
+        except AssertionError as error:
+            failures.append(f"offset {offset:+d}: {str(error).splitlines()[0][:240]}")
+            env.dut._log.error(f"{kind} offset {offset:+d} failed: {error}")
+            await recover(env, tile_va(desc, geometry.fill))
+    assert not failures, f"{len(failures)} of {len(OFFSETS)} offsets failed: " + " | ".join(failures)
+    await env.finish()
+
+
 @cocotb.test()
 @cocotb.parametrize(kind=KINDS)
 async def test_invalidate_stalled_quad(dut, kind):
     """A texel cache invalidate written from four cycles before to four after the last beat of a line whose
     quad waits at the tag stage on a locked set."""
     env, desc, geometry = await window_env(dut, 71)
-    for offset in OFFSETS:
-        await stalled_case(env, desc, geometry, kind, offset, "invalidate")
-    await env.finish()
+    await sweep(env, desc, geometry, kind, stalled_case, "invalidate")
 
 
 @cocotb.test()
@@ -527,9 +559,7 @@ async def test_invalidate_hits_on_set(dut, kind):
     """A texel cache invalidate written from four cycles before to four after a fill's last beat, while
     other quads hit and allocate lines of its set."""
     env, desc, geometry = await window_env(dut, 72)
-    for offset in OFFSETS:
-        await streaming_case(env, desc, geometry, kind, offset, "invalidate")
-    await env.finish()
+    await sweep(env, desc, geometry, kind, streaming_case, "invalidate")
 
 
 @cocotb.test()
@@ -538,9 +568,7 @@ async def test_own_clear_near_last_beat(dut, kind):
     """The tag stage's own clear point requested from four cycles before to four after the last beat of the
     line that its waiting quad allocated."""
     env, desc, geometry = await window_env(dut, 73)
-    for offset in OFFSETS:
-        await stalled_case(env, desc, geometry, kind, offset, "own")
-    await env.finish()
+    await sweep(env, desc, geometry, kind, stalled_case, "own")
 
 
 @cocotb.test()
@@ -548,6 +576,4 @@ async def test_own_clear_near_last_beat(dut, kind):
 async def test_reset_near_last_beat(dut, kind):
     """Reset from four cycles before to four after a fill's last beat, with hits on its set."""
     env, desc, geometry = await window_env(dut, 74)
-    for offset in OFFSETS:
-        await streaming_case(env, desc, geometry, kind, offset, "reset")
-    await env.finish()
+    await sweep(env, desc, geometry, kind, streaming_case, "reset")
