@@ -353,7 +353,9 @@ faulting walks. After a clear point every reference count word must hold
 zero. After a reset the test checks the request credits, zero counters, an
 empty fault queue, no park slot in use and STATUS IDLE, and then fetches and
 checks the same lines again. A case that hangs fails by the testbench's
-watchdog, and a quad of the stalled tests that parks fails at once.
+watchdog, and a quad of the stalled tests that parks fails at once. A failing
+offset does not stop the sweep: the test replays a parked warp, waits for
+every result and goes on, and then reports every failing offset together.
 
 Specification checks
 ====================
