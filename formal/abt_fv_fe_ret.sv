@@ -1,12 +1,11 @@
-// Front end, an in-order pipeline of PIPE_DEPTH entries and result return, with a
-// shader that keeps to the request rules and no translation faults. Beats have
-// all lanes or none, and one input stands for every reason issue can stall.
+// Front end, an in-order pipeline and result return, driven by a lawful shader
 module abt_fv_fe_ret
   import abt_pkg::*;
 #(
     parameter int unsigned PIPE_DEPTH   = 2,
-    parameter bit          CHECK_ORDER  = 1'b1,
-    parameter bit          CHECK_CREDIT = 1'b1
+    parameter bit          CHECK_CREDIT = 1'b1,
+    parameter bit          CHECK_SLOTS  = 1'b1,
+    parameter bit          CHECK_ORDER  = 1'b1
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -15,12 +14,14 @@ module abt_fv_fe_ret
     input logic [   BEAT_W-1:0] req_beat,
     input logic                 req_empty,
     input logic                 issue_stall,
+    input logic                 fault_ready,
     input logic                 pipe_ready,
-    input logic                 res_credit,
-    input logic [WARP_ID_W-1:0] watch_id
+    input logic                 res_credit
 );
   localparam int unsigned COUNT_W = 10;
   localparam int unsigned RESULT_CREDITS = 255;
+  localparam int unsigned WARP_IDS = 4;
+  localparam logic [WARP_ID_W-1:0] WATCH_ID = '0;
 
   abt_stream_if #(
       .payload_t(quad_req_t)
@@ -58,14 +59,16 @@ module abt_fv_fe_ret
   err_count_t  err_event;
   perf_count_t perf_event;
 
+  // Issue stalls through the descriptor invalidate, which holds issue the way a
+  // cleared CTRL.ENABLE does, and through the fault record port
   always_comb begin
     ctrl.cfg = '0;
     ctrl.cfg.enable = 1'b1;
-    ctrl.texel_inval_pending = issue_stall;
-    ctrl.desc_inval_pending = 1'b0;
+    ctrl.texel_inval_pending = 1'b0;
+    ctrl.desc_inval_pending = issue_stall;
     ctrl.desc_inval_go = 1'b0;
     ctrl.tlb_inval_req = 1'b0;
-    fault_out.ready = 1'b1;
+    fault_out.ready = fault_ready;
     warp.fault_parked = 1'b0;
     warp.fault_park_slot = '0;
     warp.parked = '0;
@@ -103,13 +106,12 @@ module abt_fv_fe_ret
       .perf_event(perf_event)
   );
 
-  // Pipeline between the two: in order, with stalls
+  // Rest of the pipeline: in order, with stalls
   quad_id_t                            pipe_in;
   quad_id_t                            pipe_out;
   logic                                pipe_valid;
   logic     [$clog2(PIPE_DEPTH+1)-1:0] pipe_count;
 
-  // The descriptor index comes from the request RAM and plays no part in the order
   always_comb begin
     pipe_in = quad_out.data.id;
     pipe_in.desc_index = '0;
@@ -157,32 +159,20 @@ module abt_fv_fe_ret
       .res_credit(res_credit)
   );
 
-  // Reset in the first cycle, then the watched warp id stays the same
-  logic                 started = 1'b0;
-  logic [WARP_ID_W-1:0] watch_q;
+  // Reset in the first cycle
+  logic started = 1'b0;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    watch_q <= watch_id;
   end
 
   always_comb begin
     if (!started) begin
       assume (!rst_n);
-    end else begin
-      assume (watch_id == watch_q);
     end
   end
 
-  // Warp ids are only compared for equality, so four ids with id 0 watched
-  // keep every case where the watched warp shares its id or not
-  always_comb begin
-    assume (watch_id == '0);
-    assume (req_warp_id < WARP_ID_W'(4));
-  end
-
-  // Shader: beats in order without interleaving, beat 0 against a request credit,
-  // result credits up to the specification's 255
+  // Shader
   logic [ BEAT_W-1:0] next_beat;
   logic [COUNT_W-1:0] request_credits;
   logic [COUNT_W-1:0] live_warps;
@@ -191,7 +181,8 @@ module abt_fv_fe_ret
   logic               warp_retire;
 
   assign warp_start = req_valid && (req_beat == '0);
-  assign warp_retire = warp.done_valid && !warp.done_dropped && (warp.done_tag.beat == BEAT_W'(BEATS - 1));
+  assign warp_retire = warp.done_valid && !warp.done_dropped
+                       && (warp.done_tag.beat == BEAT_W'(BEATS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -209,7 +200,10 @@ module abt_fv_fe_ret
     end
   end
 
+  // Warp ids are only compared for equality. At most four warps start within
+  // the depths we run, so four ids keep every pattern of shared ids.
   always_comb begin
+    assume (req_warp_id < WARP_ID_W'(WARP_IDS));
     if (rst_n) begin
       if (req_valid) begin
         assume (req_beat == next_beat);
@@ -223,13 +217,13 @@ module abt_fv_fe_ret
     end
   end
 
-  // Watched warp id: beats sent and results returned
+  // Watched warp id: the next beat expected, and beats sent less results seen.
+  // The difference does not wrap in a long run, where two counts would.
+  logic [WARP_ID_W-1:0] current_id;
   logic [   BEAT_W-1:0] watch_next;
-  logic [  COUNT_W-1:0] watch_sent;
-  logic [  COUNT_W-1:0] watch_returned;
+  logic [  COUNT_W-1:0] watch_outstanding;
   logic                 watch_in;
   logic                 watch_out;
-  logic [WARP_ID_W-1:0] current_id;
 
   always_ff @(posedge clk) begin
     if (warp_start) begin
@@ -237,43 +231,93 @@ module abt_fv_fe_ret
     end
   end
 
-  assign watch_in  = req_valid && ((req_beat == '0) ? (req_warp_id == watch_id) : (current_id == watch_id));
-  assign watch_out = res_valid && (res_warp_id == watch_id);
+  assign watch_in  = req_valid && ((warp_start ? req_warp_id : current_id) == WATCH_ID);
+  assign watch_out = res_valid && (res_warp_id == WATCH_ID);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_next <= '0;
-      watch_sent <= '0;
-      watch_returned <= '0;
+      watch_outstanding <= '0;
     end else begin
       if (watch_out) begin
         watch_next <= watch_next + 1'b1;
       end
-      watch_sent <= watch_sent + COUNT_W'(watch_in);
-      watch_returned <= watch_returned + COUNT_W'(watch_out);
+      watch_outstanding <= watch_outstanding + COUNT_W'(watch_in) - COUNT_W'(watch_out);
     end
   end
+
+  // The pick names exactly one eligible slot
+  logic pick_ok;
+
+  assign pick_ok = ((u_fe.oldest & ~u_fe.eligible) == '0) && ((u_fe.eligible == '0) || ($countones(
+      u_fe.oldest
+  ) == 1));
 
   // Properties
   always_comb begin
     if (rst_n) begin
-      // Beat order, nothing returned twice or without a request
-      if (CHECK_ORDER && watch_out) begin
-        assert (res_beat == watch_next);
-        assert (watch_returned < watch_sent);
-      end
-
       // Request credits: held by the shader, in use by a warp, on the wire or waiting
       if (CHECK_CREDIT) begin
-        assert ((request_credits + live_warps + COUNT_W'(req_credit) + COUNT_W'(u_fe.credit_pending))
-              == COUNT_W'(WARP_SLOTS));
+        assert ((request_credits + live_warps + COUNT_W'(req_credit)
+                 + COUNT_W'(u_fe.credit_pending)) == COUNT_W'(WARP_SLOTS));
       end
 
-      // Result credits
-      assert (!CHECK_CREDIT || (result_credits <= COUNT_W'(RESULT_CREDITS)));
-      if (CHECK_CREDIT && res_valid) begin
-        assert (result_credits != '0);
+      // Result credits, and the credit count of result return as the difference
+      if (CHECK_CREDIT) begin
+        assert (result_credits == COUNT_W'(u_ret.credit) + COUNT_W'(res_valid));
+        assert (result_credits <= COUNT_W'(RESULT_CREDITS));
+        if (res_valid) begin
+          assert (result_credits != '0);
+        end
       end
+
+      // A warp takes a free slot, and issue picks one eligible slot
+      if (CHECK_SLOTS) begin
+        if (warp_start) begin
+          assert (!u_fe.slot_valid[u_fe.free_slot]);
+        end
+        assert (pick_ok);
+      end
+
+      // Beat order, nothing returned twice or without a request, every result
+      // from a live slot that holds its warp id, and a retire frees a live slot
+      if (CHECK_ORDER) begin
+        if (watch_out) begin
+          assert (res_beat == watch_next);
+          assert (watch_outstanding != '0);
+          assert (u_fe.slot_valid[warp.done_tag.slot]
+                  && (u_fe.slot_warp_id[warp.done_tag.slot] == WATCH_ID));
+        end
+        if (warp_retire) begin
+          assert (u_fe.slot_valid[warp.done_tag.slot]);
+        end
+      end
+    end
+  end
+
+  // Reach: a slot freed and given to a later warp of the watched id, and a
+  // result of the watched id from a reused slot
+  logic [WARP_SLOTS-1:0] slot_freed;
+  logic [WARP_SLOTS-1:0] slot_reused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_freed  <= '0;
+      slot_reused <= '0;
+    end else begin
+      if (warp_retire) begin
+        slot_freed[warp.done_tag.slot] <= 1'b1;
+      end
+      if (warp_start) begin
+        slot_reused[u_fe.free_slot] <= slot_freed[u_fe.free_slot];
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (warp_start && slot_freed[u_fe.free_slot] && (req_warp_id == WATCH_ID));
+      cover (watch_out && slot_reused[warp.done_tag.slot]);
     end
   end
 endmodule

@@ -1,18 +1,26 @@
+# Request and result credits, full proof
 [options]
-mode bmc
-depth 18
+mode prove
+depth 1
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang abt_pkg.sv abt_secded_pkg.sv abt_stream_if.sv abt_warp_if.sv abt_ctrl_if.sv abt_prefetch_if.sv abt_secded_enc.sv abt_secded_dec.sv abt_ram_1p.sv abt_fifo.sv abt_skid.sv abt_fe_reqram.sv abt_fe.sv abt_ret.sv abt_fv_fe_ret.sv --top abt_fv_fe_ret -G CHECK_ORDER=0
+read_slang abt_pkg.sv abt_secded_pkg.sv abt_stream_if.sv abt_warp_if.sv abt_ctrl_if.sv abt_prefetch_if.sv abt_secded_enc.sv abt_secded_dec.sv abt_ram_1p.sv abt_fifo.sv abt_skid.sv abt_fe_reqram.sv abt_fe.sv abt_ret.sv abt_fv_fe_ret.sv --top abt_fv_fe_ret -G CHECK_SLOTS=0 -G CHECK_ORDER=0
 prep -top abt_fv_fe_ret
 flatten
-# The harness writes zero payloads, so the request RAM lanes are constant and drop out
+# No property reads what the request RAM returns (the pipeline carries only the
+# quad's id), so its read data is cut to a free value and the RAM drops out
+cutpoint w:u_fe.ram_read_data w:u_fe.ram_single_error w:u_fe.ram_double_error
+# The same-id rows only hold back issue, and no property here depends on which
+# eligible slot issues, so they are left free in every cycle
+cutpoint w:u_fe.same_id
 memory_map abt_fv_fe_ret/u_fe.u_out_fifo.storage abt_fv_fe_ret/u_pipe.storage
+opt_clean
+# Split the flops by the bits that are read, so the unread payload bits drop out
+splitcells
 opt -full
-opt_mem
 opt_clean
 
 [files]

@@ -1,4 +1,4 @@
-// Result order and result credits at the result port, as in the result return proof
+// Result order and credits at the result port, as in the result return and front end proofs
 module abt_ret_prop_chk
   import abt_pkg::*;
 (
@@ -8,7 +8,10 @@ module abt_ret_prop_chk
     input logic [WARP_ID_W-1:0] res_warp_id,
     input logic [   BEAT_W-1:0] res_beat,
     input logic                 res_credit,
-    input logic [          7:0] credit
+    input logic [          7:0] credit,
+    input logic                 done_valid,
+    input logic [   BEAT_W-1:0] done_beat,
+    input logic                 done_dropped
 );
   localparam int unsigned WARP_IDS = 1 << WARP_ID_W;
   localparam int unsigned BALANCE_W = 10;
@@ -46,6 +49,12 @@ module abt_ret_prop_chk
       (BALANCE_W'(credit) + BALANCE_W'(res_valid)) == balance);
   a_credit_limit :
   assert property (@(posedge clk) disable iff (!rst_n) balance <= BALANCE_W'(CREDIT_LIMIT));
+
+  // A done report that is not a drop is the result sent with it
+  a_done_is_result :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid == (done_valid && !done_dropped));
+  a_done_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> (res_beat == done_beat));
 endmodule
 
 bind abt_ret abt_ret_prop_chk u_prop_chk (
@@ -55,5 +64,8 @@ bind abt_ret abt_ret_prop_chk u_prop_chk (
     .res_warp_id(res_warp_id),
     .res_beat(res_beat),
     .res_credit(res_credit),
-    .credit(credit)
+    .credit(credit),
+    .done_valid(warp.done_valid),
+    .done_beat(warp.done_tag.beat),
+    .done_dropped(warp.done_dropped)
 );
