@@ -1,4 +1,4 @@
-// Tag stage in a model of its FIFO, miss table and data store, watching one line's references
+// Tag stage in a model of its FIFO, miss table and data store, watching one line
 module abt_fv_tag
   import abt_pkg::*;
 #(
@@ -8,6 +8,7 @@ module abt_fv_tag
     input logic                         rst_n,
     input logic                         sub_valid,
     input logic        [ TAG_BANKS-1:0] sub_line_valid,
+    input logic        [ TAG_BANKS-1:0] sub_line_other,
     input logic                         sub_null_pass,
     input logic                         fifo_stall,
     input logic                         retire,
@@ -26,8 +27,10 @@ module abt_fv_tag
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
-  // Every line address is zero, so every lookup goes to set 0 with tag 0
+  // Every line address is one of two tags that both fold to set 0, so lookups
+  // collide on one set of each bank
   localparam logic [TAG_SET_W-1:0] SET = '0;
+  localparam logic [LINE_VA_W-1:0] OTHER_VA = LINE_VA_W'('h5);
 
   abt_stream_if #(
       .payload_t(subpass_t)
@@ -109,21 +112,28 @@ module abt_fv_tag
     sub_in.data = '0;
     sub_in.data.mark.null_pass = sub_null_pass;
     sub_in.data.line_valid = sub_line_valid;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      sub_in.data.line_va[bank] = sub_line_other[bank] ? OTHER_VA : '0;
+    end
     entry_out.ready = fifo_count != FIFO_COUNT_W'(FIFO_DEPTH) && !fifo_stall;
 
     line.alloc_ready = alloc_ready;
     line.alloc_spare = alloc_spare;
-    line.update_valid = update_valid;
-    line.update_slot = {update_bank, SET, update_way};
-    line.update_state = update_state;
-    line.update_xlate = update_xlate;
-    line.update_data_error = update_data_error;
     line.head_slot = '0;
     line.release_valid = pop && |fifo_line_valid[read_ptr];
     line.release_line = fifo_line_valid[read_ptr];
     line.release_slot = fifo_line_slot[read_ptr];
 
     ctrl.texel_inval_pending = inval_pending;
+  end
+
+  // Line state update from the miss table, one line of set 0 per cycle
+  always_comb begin
+    line.update_valid = update_valid;
+    line.update_slot = {update_bank, SET, update_way};
+    line.update_state = update_state;
+    line.update_xlate = update_xlate;
+    line.update_data_error = update_data_error;
   end
 
   // Texel invalidate held pending until answered, as REG does
@@ -211,14 +221,73 @@ module abt_fv_tag
     end
   end
 
+  // State of the watched line
+  line_state_e [TAG_BANKS-1:0] bank_watch_state;
+  logic        [TAG_BANKS-1:0] bank_watch_bad;
+  logic        [TAG_BANKS-1:0] bank_watch_xlate;
+  logic        [TAG_BANKS-1:0] bank_watch_data_error;
+  logic                        watch_locked;
+
+  for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_state
+    assign bank_watch_state[bank] = dut.g_bank[bank].u_bank.state_q[{SET, watch_way}];
+    assign bank_watch_bad[bank] = dut.g_bank[bank].u_bank.state_bad[{SET, watch_way}];
+    assign bank_watch_xlate[bank] = dut.g_bank[bank].u_bank.xlate_q[{SET, watch_way}];
+    assign bank_watch_data_error[bank] = dut.g_bank[bank].u_bank.data_error_q[{SET, watch_way}];
+  end
+
+  assign watch_locked = (held != '0)
+                        || (bank_watch_state[watch_bank] == LINE_PENDING && !bank_watch_bad[watch_bank]);
+
+  // What the last cycle leaves behind: an update of the watched line that nothing
+  // overrides, an output entry taken with none behind it, an allocation taken
+  logic        update_due_q;
+  line_state_e update_state_q;
+  logic        update_xlate_q;
+  logic        update_data_error_q;
+  logic        out_taken_q;
+  logic        alloc_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_due_q  <= 1'b0;
+      out_taken_q   <= 1'b0;
+      alloc_taken_q <= 1'b0;
+    end else begin
+      update_due_q <= update_valid && (update_bank == watch_bank) && (update_way == watch_way)
+                      && !(|bank_victim) && !dut.clear_q;
+      out_taken_q <= entry_out.valid && entry_out.ready && !dut.lookup_advance;
+      alloc_taken_q <= line.alloc_valid && line.alloc_ready && !dut.alloc_launch;
+    end
+    update_state_q <= update_state;
+    update_xlate_q <= update_xlate;
+    update_data_error_q <= update_data_error;
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
+      // No locked line is claimed
       if (|bank_victim) begin
-        assert (held == '0);
+        assert (!watch_locked);
       end
+
+      // Counts
       if (watch_release && bank_release_good[watch_bank]) begin
         assert (bank_release_count[watch_bank] == held);
+      end
+
+      // A stall stays in the stage: updates land, and the FIFO and the miss table
+      // take what they are offered
+      if (update_due_q) begin
+        assert (bank_watch_state[watch_bank] == update_state_q);
+        assert (bank_watch_xlate[watch_bank] == update_xlate_q);
+        assert (bank_watch_data_error[watch_bank] == update_data_error_q);
+      end
+      if (out_taken_q) begin
+        assert (!entry_out.valid);
+      end
+      if (alloc_taken_q) begin
+        assert (!line.alloc_valid);
       end
     end
   end
@@ -282,12 +351,21 @@ module abt_fv_tag
   assign watch_check  = bank_watch_code[watch_bank][REFCOUNT_W+:ECC_WORD_W-WORD_W];
   assign watch_pinned = bank_watch_pinned[watch_bank];
 
+  function automatic logic known_va(input logic [TAG_BANKS-1:0][LINE_VA_W-1:0] line_va);
+    logic good;
+    good = 1'b1;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      good &= (line_va[bank] == '0) || (line_va[bank] == OTHER_VA);
+    end
+    return good;
+  endfunction
+
   // Address registers are not reset, so these hold in reset as well
   always_comb begin
-    assert (dut.u_skid.main_data.line_va == '0);
-    assert (dut.u_skid.spare_data.line_va == '0);
-    assert (dut.compare_sub_q.line_va == '0);
-    assert (dut.lookup_sub_q.line_va == '0);
+    assert (known_va(dut.u_skid.main_data.line_va));
+    assert (known_va(dut.u_skid.spare_data.line_va));
+    assert (known_va(dut.compare_sub_q.line_va));
+    assert (known_va(dut.lookup_sub_q.line_va));
     assert (dut.compare_set_q == '0);
     assert (dut.lookup_set_q == '0);
   end
@@ -333,8 +411,8 @@ module abt_fv_tag
     end
   end
 
-  // The environment reaches a line reused after its count returned to zero, and a clear
-  // point that takes back references
+  // The environment reaches a line reused after its count returned to zero, a clear
+  // point that takes back references, and a miss on a set with every way locked
   logic watch_was_held_q;
 
   always_ff @(posedge clk) begin
@@ -349,6 +427,7 @@ module abt_fv_tag
     if (rst_n) begin
       cover (|bank_victim && watch_was_held_q);
       cover (dut.clear_q && dut.lookup_valid_q && dut.resolved_q != '0);
+      cover (|(dut.bank_lookup & ~dut.bank_hit & ~dut.bank_victim_found));
     end
   end
 endmodule

@@ -1,35 +1,62 @@
-// Reference counts of the tag stage against the footprint FIFO entries that hold each line
+// Reference counts of the tag stage against the footprint FIFO entries that hold each
+// line, victims, and a stall that stays inside the stage
 module abt_tag_prop_chk
   import abt_pkg::*;
 (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    clear,
-    input logic                                                    drain,
-    input logic                                                    served,
-    input logic                                                    done,
-    input logic [TAG_BANKS-1:0][        TAG_SET_W-1:0]             lookup_set,
-    input logic [TAG_BANKS-1:0]                                    alloc,
-    input logic [TAG_BANKS-1:0][        TAG_WAY_W-1:0]             victim_way,
-    input logic                                                    lookup_valid,
-    input logic [TAG_BANKS-1:0]                                    resolved,
-    input logic [TAG_BANKS-1:0]                                    lookup_lines,
-    input logic [TAG_BANKS-1:0][        TAG_WAY_W-1:0]             resolved_way,
-    input logic                                                    out_valid,
-    input logic [TAG_BANKS-1:0]                                    out_line_valid,
-    input logic [TAG_BANKS-1:0][           SLOT_W-1:0]             out_line_slot,
-    input logic                                                    push,
-    input logic [TAG_BANKS-1:0]                                    push_line_valid,
-    input logic [TAG_BANKS-1:0][           SLOT_W-1:0]             push_line_slot,
-    input logic                                                    release_valid,
-    input logic [TAG_BANKS-1:0]                                    release_line,
-    input logic [TAG_BANKS-1:0][           SLOT_W-1:0]             release_slot,
-    input logic [TAG_BANKS-1:0][       REFCOUNT_W-1:0]             release_count,
-    input logic [TAG_BANKS-1:0]                                    release_count_good,
-    input logic [TAG_BANKS-1:0][         TAG_WAYS-1:0][WORD_W-1:0] set_count_word,
-    input logic [TAG_BANKS-1:0][         TAG_WAYS-1:0]             set_count_lost,
-    input logic [TAG_BANKS-1:0][TAG_SETS*TAG_WAYS-1:0]             pinned
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic drain,
+    input logic served,
+    input logic done,
+    input logic [TAG_BANKS-1:0][TAG_SET_W-1:0] lookup_set,
+    input logic [TAG_BANKS-1:0] alloc,
+    input logic [TAG_BANKS-1:0][TAG_WAY_W-1:0] victim_way,
+    input logic lookup_valid,
+    input logic [TAG_BANKS-1:0] resolved,
+    input logic [TAG_BANKS-1:0] lookup_lines,
+    input logic [TAG_BANKS-1:0][TAG_WAY_W-1:0] resolved_way,
+    input logic out_valid,
+    input logic [TAG_BANKS-1:0] out_line_valid,
+    input logic [TAG_BANKS-1:0][SLOT_W-1:0] out_line_slot,
+    input logic push,
+    input logic [TAG_BANKS-1:0] push_line_valid,
+    input logic [TAG_BANKS-1:0][SLOT_W-1:0] push_line_slot,
+    input logic release_valid,
+    input logic [TAG_BANKS-1:0] release_line,
+    input logic [TAG_BANKS-1:0][SLOT_W-1:0] release_slot,
+    input logic [TAG_BANKS-1:0][REFCOUNT_W-1:0] release_count,
+    input logic [TAG_BANKS-1:0] release_count_good,
+    input logic [TAG_BANKS-1:0][TAG_WAYS-1:0][WORD_W-1:0] set_count_word,
+    input logic [TAG_BANKS-1:0][TAG_WAYS-1:0] set_count_lost,
+    input logic [TAG_BANKS-1:0][TAG_SETS*TAG_WAYS-1:0] pinned,
+    input line_state_e bank0_state[TAG_SETS*TAG_WAYS],
+    input line_state_e bank1_state[TAG_SETS*TAG_WAYS],
+    input line_state_e bank2_state[TAG_SETS*TAG_WAYS],
+    input line_state_e bank3_state[TAG_SETS*TAG_WAYS],
+    input logic [TAG_BANKS-1:0][TAG_SETS*TAG_WAYS-1:0] line_state_bad,
+    input logic [TAG_BANKS-1:0][TAG_SETS*TAG_WAYS-1:0] line_xlate,
+    input logic [TAG_BANKS-1:0][TAG_SETS*TAG_WAYS-1:0] line_data_error,
+    input logic [TAG_BANKS-1:0] update_valid,
+    input logic [TAG_BANKS-1:0][SLOT_W-TAG_BANK_W-1:0] update_index,
+    input line_state_e [TAG_BANKS-1:0] update_state,
+    input logic [TAG_BANKS-1:0] update_xlate,
+    input logic [TAG_BANKS-1:0] update_data_error,
+    input logic lookup_advance,
+    input logic out_ready,
+    input logic alloc_valid,
+    input logic alloc_ready,
+    input logic alloc_launch
 );
+  localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
+
+  line_state_e line_state[TAG_BANKS][TAG_SETS*TAG_WAYS];
+
+  assign line_state[0] = bank0_state;
+  assign line_state[1] = bank1_state;
+  assign line_state[2] = bank2_state;
+  assign line_state[3] = bank3_state;
+
   // Shadow count per line of the FIFO entries that use it, from FIFO writes and retires
   logic [REFCOUNT_W-1:0] fifo_count[CACHE_LINES];
   logic [TAG_BANKS-1:0] release_used;
@@ -97,12 +124,40 @@ module abt_tag_prop_chk
         (out_valid && out_line_valid[bank])
         |-> (out_line_slot[bank][SLOT_W-1-:TAG_BANK_W] == TAG_BANK_W'(bank)));
 
+    logic [INDEX_W-1:0] victim_index;
+
     assign victim_slot = {TAG_BANK_W'(bank), lookup_set[bank], victim_way[bank]};
+    assign victim_index = {lookup_set[bank], victim_way[bank]};
     assign release_used[bank] = release_valid && release_line[bank];
 
-    // A line that any entry still uses is never a victim
+    // A locked line, one that any entry still uses, that is pinned or that waits for
+    // its fill, is never a victim
     a_victim_unused :
     assert property (@(posedge clk) disable iff (!rst_n) alloc[bank] |-> (held(victim_slot) == '0));
+    a_victim_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc[bank] |-> (!pinned[bank][victim_index]
+                         && !(line_state[bank][victim_index] == LINE_PENDING
+                              && !line_state_bad[bank][victim_index])));
+
+    // A miss table update lands in the next cycle, unless an allocation of the same line
+    // or a clear point takes precedence
+    a_update_lands :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (update_valid[bank] && !(alloc[bank] && victim_index == update_index[bank]) && !clear)
+        |=> ((line_state[bank][$past(
+        update_index[bank]
+    )] == $past(
+        update_state[bank]
+    )) && (line_xlate[bank][$past(
+        update_index[bank]
+    )] == $past(
+        update_xlate[bank]
+    )) && (line_data_error[bank][$past(
+        update_index[bank]
+    )] == $past(
+        update_data_error[bank]
+    ))));
 
     // Every release matches a FIFO entry of the line, and the stored count, where it can
     // still be read, equals the references held
@@ -145,6 +200,15 @@ module abt_tag_prop_chk
   a_clear_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       (clear && lookup_valid && ((lookup_lines & ~resolved) == '0)) |-> (resolved == '0));
+
+  // A stalled lookup holds neither the FIFO nor the miss table: the output register
+  // empties once the FIFO takes it, and an allocation leaves once the miss table does
+  a_out_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_valid && out_ready && !lookup_advance) |=> !out_valid);
+  a_alloc_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_valid && alloc_ready && !alloc_launch) |=> !alloc_valid);
 endmodule
 
 bind abt_tag abt_tag_prop_chk u_prop_chk (
@@ -199,5 +263,62 @@ bind abt_tag abt_tag_prop_chk u_prop_chk (
       g_bank[2].u_bank.pinned_q,
       g_bank[1].u_bank.pinned_q,
       g_bank[0].u_bank.pinned_q
-    })
+    }),
+    .bank0_state(g_bank[0].u_bank.state_q),
+    .bank1_state(g_bank[1].u_bank.state_q),
+    .bank2_state(g_bank[2].u_bank.state_q),
+    .bank3_state(g_bank[3].u_bank.state_q),
+    .line_state_bad({
+      g_bank[3].u_bank.state_bad,
+      g_bank[2].u_bank.state_bad,
+      g_bank[1].u_bank.state_bad,
+      g_bank[0].u_bank.state_bad
+    }),
+    .line_xlate({
+      g_bank[3].u_bank.xlate_q,
+      g_bank[2].u_bank.xlate_q,
+      g_bank[1].u_bank.xlate_q,
+      g_bank[0].u_bank.xlate_q
+    }),
+    .line_data_error({
+      g_bank[3].u_bank.data_error_q,
+      g_bank[2].u_bank.data_error_q,
+      g_bank[1].u_bank.data_error_q,
+      g_bank[0].u_bank.data_error_q
+    }),
+    .update_valid({
+      g_bank[3].u_bank.update_valid,
+      g_bank[2].u_bank.update_valid,
+      g_bank[1].u_bank.update_valid,
+      g_bank[0].u_bank.update_valid
+    }),
+    .update_index({
+      g_bank[3].u_bank.update_index,
+      g_bank[2].u_bank.update_index,
+      g_bank[1].u_bank.update_index,
+      g_bank[0].u_bank.update_index
+    }),
+    .update_state({
+      g_bank[3].u_bank.update_state,
+      g_bank[2].u_bank.update_state,
+      g_bank[1].u_bank.update_state,
+      g_bank[0].u_bank.update_state
+    }),
+    .update_xlate({
+      g_bank[3].u_bank.update_xlate,
+      g_bank[2].u_bank.update_xlate,
+      g_bank[1].u_bank.update_xlate,
+      g_bank[0].u_bank.update_xlate
+    }),
+    .update_data_error({
+      g_bank[3].u_bank.update_data_error,
+      g_bank[2].u_bank.update_data_error,
+      g_bank[1].u_bank.update_data_error,
+      g_bank[0].u_bank.update_data_error
+    }),
+    .lookup_advance(lookup_advance),
+    .out_ready(entry_out.ready),
+    .alloc_valid(alloc_valid_q),
+    .alloc_ready(line.alloc_ready),
+    .alloc_launch(alloc_launch)
 );
