@@ -127,13 +127,16 @@ module abt_fv_tag
     ctrl.texel_inval_pending = inval_pending;
   end
 
-  // Line state update from the miss table, one line of set 0 per cycle
+  // Line state update from the miss table, one line of set 0 per cycle. Only the
+  // copy of the line's bank is valid.
   always_comb begin
-    line.update_valid = update_valid;
-    line.update_slot = {update_bank, SET, update_way};
-    line.update_state = update_state;
-    line.update_xlate = update_xlate;
-    line.update_data_error = update_data_error;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      line.update_valid[bank] = update_valid && (update_bank == TAG_BANK_W'(bank));
+      line.update_index[bank] = {SET, update_way};
+      line.update_state[bank] = update_state;
+      line.update_xlate[bank] = update_xlate;
+      line.update_data_error[bank] = update_data_error;
+    end
   end
 
   // Texel invalidate held pending until answered, as REG does
