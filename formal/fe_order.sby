@@ -1,11 +1,11 @@
-# Per-warp result order, bounded at depth 17
+# Per-warp result order, bounded at depth 18
 [tasks]
 bmc : default
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 17
+bmc: depth 18
 cover: mode cover
 cover: depth 25
 
