@@ -33,7 +33,7 @@ module abt_fe_prop_chk
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned WARP_IDS = 1 << WARP_ID_W;
-  localparam int unsigned BEATS_W = 12;
+  localparam int unsigned OUTSTANDING_W = 12;
 
   // Credits the shader holds and warps it has in the block
   logic [COUNT_W-1:0] shader_credits;
@@ -61,10 +61,10 @@ module abt_fe_prop_chk
 
   // Beats accepted less results sent, per shader warp id. A result is counted
   // under the warp id of its slot.
-  logic [ WARP_IDS-1:0][BEATS_W-1:0] outstanding;
-  logic [WARP_ID_W-1:0]              current_id;
-  logic [WARP_ID_W-1:0]              beat_id;
-  logic                              result;
+  logic [ WARP_IDS-1:0][OUTSTANDING_W-1:0] outstanding;
+  logic [WARP_ID_W-1:0]                    current_id;
+  logic [WARP_ID_W-1:0]                    beat_id;
+  logic                                    result;
 
   assign beat_id = warp_start ? req_warp_id : current_id;
   assign result  = done_valid && !done_dropped;
@@ -81,8 +81,8 @@ module abt_fe_prop_chk
     end else begin
       for (int id = 0; id < WARP_IDS; id++) begin
         outstanding[id] <= outstanding[id]
-                           + BEATS_W'(req_valid && (beat_id == WARP_ID_W'(id)))
-                           - BEATS_W'(result && (slot_warp_id[done_slot] == WARP_ID_W'(id)));
+                           + OUTSTANDING_W'(req_valid && (beat_id == WARP_ID_W'(id)))
+                           - OUTSTANDING_W'(result && (slot_warp_id[done_slot] == WARP_ID_W'(id)));
       end
     end
   end
