@@ -60,7 +60,11 @@ rtl/units/abt_miss_ar.sv
 rtl/units/abt_miss_update.sv
 rtl/units/abt_miss.sv
 rtl/units/abt_utlb.sv
+rtl/units/abt_data_pkg.sv
 rtl/units/abt_data_store.sv
+rtl/units/abt_data_head.sv
+rtl/units/abt_data_check.sv
+rtl/units/abt_data_pass.sv
 rtl/units/abt_data.sv
 rtl/units/abt_decode.sv
 rtl/units/abt_filter_tap.sv

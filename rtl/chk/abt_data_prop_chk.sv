@@ -35,7 +35,7 @@ bind abt_data abt_data_prop_chk u_prop_chk (
     .rd_advance(rd.rd_advance),
     .payload_bad(rd.rd_payload_bad),
     .line_settled(head_line_done),
-    .refetch_wait(refetch_valid_q || watch_valid_q),
+    .refetch_wait(refetch_wait),
     .rewind(rd.rewind),
     .pass_ready(pass_out.ready),
     .fault_ready(fault_out.ready)

@@ -14,7 +14,11 @@ rtl/lib/abt_fifo.sv
 rtl/units/abt_tag_bank.sv
 rtl/units/abt_tag.sv
 rtl/units/abt_fpfifo.sv
+rtl/units/abt_data_pkg.sv
 rtl/units/abt_data_store.sv
+rtl/units/abt_data_head.sv
+rtl/units/abt_data_check.sv
+rtl/units/abt_data_pass.sv
 rtl/units/abt_data.sv
 rtl/chk/abt_tag_chk.sv
 rtl/chk/abt_fpfifo_chk.sv
