@@ -83,6 +83,7 @@ module abt_data
 
   abt_data_store u_store (
       .clk(clk),
+      .rst_n(rst_n),
       .fill_valid(line.fill_valid),
       .fill_slot(line.fill_slot),
       .fill_half(line.fill_half),

@@ -3,7 +3,7 @@ import math
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from model.sample import SAMPLE_GRAD, SAMPLE_LOD
 from model.texture import MIP_LINEAR, MIP_NONE, RGBA8, Descriptor, Sampler, element_address
@@ -148,7 +148,7 @@ class LandingInjector:
     async def run(self):
         due = []
         while True:
-            await RisingEdge(self.dut.clk)
+            await FallingEdge(self.dut.clk)
             for slot, half, line in due:
                 self.draw_half(slot, half, line)
             due = []

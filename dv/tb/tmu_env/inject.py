@@ -2,7 +2,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from model.sample import SAMPLE_LOD
 
@@ -104,7 +104,13 @@ def flip(handle, bits, kind=None):
 
 
 def store_word(dut, bank, slot):
-    return dut.u_data.u_store.g_bank[bank].u_ram.mem[slot]
+    """The stored word of a bank row, or the bank's fill register while it still holds a write of
+    that row, so that an error injected as a line lands reaches both the RAM and a read that takes
+    the fill register."""
+    store = dut.u_data.u_store.g_bank[bank]
+    if handle_int(store.write_q) == 1 and handle_int(store.row_q) == slot:
+        return store.code_q
+    return store.u_ram.mem[slot]
 
 
 def tag_bank(dut, bank):
@@ -183,9 +189,10 @@ class DataStore:
     async def on_landing(self, line, action, slot=None, times=1, limit=5000):
         """Calls action(slot, half) as soon as the store holds each half of the line, times over.
 
-        The store's fill port shows a half one cycle before the RAM holds it, and the
-        line is read in the cycle after the RAM holds its second half, so the action
-        runs in the cycle after the port shows the half. Returns the slot.
+        The store's fill port shows a half one cycle before the banks' fill registers
+        hold it, and the line can be read in that cycle, so the action runs in the
+        middle of the cycle after the port shows the half, before the banks write it.
+        Returns the slot.
         """
         port = self.dut.u_data.u_store
         halves = [int.from_bytes(bytes(line[64 * half : 64 * half + 64]), "little") for half in range(2)]
@@ -193,7 +200,7 @@ class DataStore:
             done = [False, False]
             due = []
             for _ in range(limit):
-                await RisingEdge(self.dut.clk)
+                await FallingEdge(self.dut.clk)
                 for target, half in due:
                     action(target, half)
                     done[half] = True

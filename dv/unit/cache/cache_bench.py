@@ -410,7 +410,13 @@ class CacheBench:
     # Error injection
 
     def flip_data(self, slot, bank, bits):
-        handle = self.dut.u_data.u_store.g_bank[bank].u_ram.mem[slot]
+        # A row that still waits in its bank's fill register is flipped there, so that both the
+        # RAM and a read that takes the fill register see the error
+        store = self.dut.u_data.u_store.g_bank[bank]
+        if int(store.write_q.value) and int(store.row_q.value) == slot:
+            handle = store.code_q
+        else:
+            handle = store.u_ram.mem[slot]
         value = int(handle.value)
         for bit in bits:
             value ^= 1 << bit

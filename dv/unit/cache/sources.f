@@ -23,3 +23,4 @@ rtl/units/abt_data.sv
 rtl/chk/abt_tag_chk.sv
 rtl/chk/abt_fpfifo_chk.sv
 rtl/chk/abt_data_chk.sv
+rtl/chk/abt_data_store_chk.sv
