@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import cache_bench
 import cache_types as ct
@@ -827,6 +827,11 @@ async def invalidates_under_traffic(dut):
     assert len(answered) > 5 and bench.inval_done == len(answered)
 
 
+# Cycles from the last R beat of a miss to the data-store read of the entry waiting for it: the
+# miss table writes the beat in the next cycle and the head reads it in the cycle after that
+FILL_TO_READ_CYCLES = 2
+
+
 @cocotb.test()
 async def fill_to_read(dut):
     """Cycles from the last R beat of a miss to the data-store read of the entry waiting for it."""
@@ -841,6 +846,86 @@ async def fill_to_read(dut):
         gaps.append(issue - last)
     finish(bench)
     dut._log.info("cycles from the last R beat to the read: %s", gaps)
+    assert max(gaps) <= FILL_TO_READ_CYCLES, gaps
+
+
+class BankWriteReads:
+    """Counts, per data bank, the reads made in a cycle in which the bank's fill register writes,
+    of the row being written and of another row."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.store = bench.dut.u_data.u_store
+        self.same_row = [0] * 8
+        self.other_row = [0] * 8
+        # (cycle, slot, half) of every beat on the store's fill port
+        self.fills = []
+
+    async def run(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if int(self.store.fill_valid.value):
+                self.fills.append((self.bench.cycle, int(self.store.fill_slot.value),
+                                   int(self.store.fill_half.value)))
+            enable = int(self.store.read_enable.value)
+            write = int(self.store.fill_write.value)
+            rows = int(self.store.read_row.value)
+            fill_rows = int(self.store.fill_row.value)
+            for bank in range(8):
+                if not (enable >> bank) & (write >> bank) & 1:
+                    continue
+                if (rows >> (8 * bank)) & 0xFF == (fill_rows >> (8 * bank)) & 0xFF:
+                    self.same_row[bank] += 1
+                else:
+                    self.other_row[bank] += 1
+
+
+@cocotb.test()
+async def read_with_last_fill_write(dut):
+    """Each quad waits at the head for its own miss and reads its line in the cycle in which the
+    banks write the last beat, so every read of the second half's banks takes the fill register."""
+    bench = await start(dut, 72)
+    monitor = BankWriteReads(bench)
+    task = cocotb.start_soon(monitor.run())
+    gaps = []
+    for index in range(12):
+        line_va = 0x52000 + 91 * index
+        bench.add_quad([[{index % 4: line_va}]])
+        await bench.run()
+        slot = bench.slot_of(line_va)
+        # The banks write a beat in the cycle after it is on the fill port
+        last = max(cycle for cycle, fill_slot, _ in monitor.fills if fill_slot == slot)
+        gaps.append(bench.issues[-1] - last)
+    task.cancel()
+    finish(bench)
+    dut._log.info("cycles from the last fill beat to the read: %s, same-row reads per bank %s",
+                  gaps, monitor.same_row)
+    assert all(gap == 1 for gap in gaps), gaps
+    assert sum(monitor.same_row[4:]) > 0 and sum(monitor.same_row[:4]) == 0, monitor.same_row
+
+
+@cocotb.test()
+async def read_with_other_fill_write(dut):
+    """A resident line is read at the head every cycle while fills of lines queued behind it land,
+    so its banks are read in cycles in which they write other rows."""
+    bench = await start(dut, 73)
+    resident = {0: 0x6100, 1: 0x6141}
+    bench.add_quad([[resident]])
+    await bench.run()
+    monitor = BankWriteReads(bench)
+    task = cocotb.start_soon(monitor.run())
+    rng = random.Random(74)
+    for index in range(10):
+        for _ in range(12):
+            bench.add_quad([[resident]])
+        bench.add_quad([[{2: 0x7200 + 53 * index, 3: rng.getrandbits(41)}]])
+    await bench.run()
+    task.cancel()
+    finish(bench)
+    dut._log.info("reads of another row in a bank write cycle, per bank: %s", monitor.other_row)
+    assert sum(monitor.other_row) > 0, monitor.other_row
 
 
 @cocotb.test()
