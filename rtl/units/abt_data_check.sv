@@ -95,8 +95,10 @@ module abt_data_check
     end
   end
 
+  // Loaded whenever the stage is free, not on issue, to keep the line states that decide issue
+  // off the enable of its 700 flops
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (read_free) begin
       read_q <= head;
     end
   end
