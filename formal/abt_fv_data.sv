@@ -2,22 +2,25 @@
 module abt_fv_data
   import abt_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        push_valid,
-    input line_state_e [ TAG_BANKS-1:0]                head_state,
-    input logic        [ TAG_BANKS-1:0]                head_state_bad,
-    input logic        [ TAG_BANKS-1:0]                head_xlate,
-    input logic        [ TAG_BANKS-1:0][LINE_VA_W-1:0] head_line_va,
-    input logic        [ TAG_BANKS-1:0]                head_data_error,
-    input logic        [ TAG_BANKS-1:0]                head_tag_bad,
-    input logic                                        refetch_ready,
-    input logic                                        fill_valid,
-    input logic        [    SLOT_W-1:0]                fill_slot,
-    input logic                                        fill_half,
-    input logic        [AXI_DATA_W-1:0]                fill_data,
-    input logic                                        pass_ready,
-    input logic                                        fault_ready
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          push_valid,
+    input line_state_e [ TAG_BANKS-1:0]                  head_state,
+    input logic        [ TAG_BANKS-1:0]                  head_state_bad,
+    input logic        [ TAG_BANKS-1:0]                  head_xlate,
+    input logic        [ TAG_BANKS-1:0][  LINE_VA_W-1:0] head_line_va,
+    input logic        [ TAG_BANKS-1:0]                  head_data_error,
+    input logic        [ TAG_BANKS-1:0]                  head_tag_bad,
+    input logic        [ TAG_BANKS-1:0]                  update_valid,
+    input logic        [ TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
+    input line_state_e [ TAG_BANKS-1:0]                  update_state,
+    input logic                                          refetch_ready,
+    input logic                                          fill_valid,
+    input logic        [    SLOT_W-1:0]                  fill_slot,
+    input logic                                          fill_half,
+    input logic        [AXI_DATA_W-1:0]                  fill_data,
+    input logic                                          pass_ready,
+    input logic                                          fault_ready
 );
 
   abt_stream_if #(
@@ -93,6 +96,9 @@ module abt_fv_data
     line.head_line_va = head_line_va;
     line.head_data_error = head_data_error;
     line.head_tag_bad = head_tag_bad;
+    line.update_valid = update_valid;
+    line.update_index = update_index;
+    line.update_state = update_state;
     line.refetch_ready = refetch_ready;
     line.fill_valid = fill_valid;
     line.fill_slot = fill_slot;
@@ -140,15 +146,22 @@ module abt_fv_data
 
   assign refetch_wait = line.refetch_valid || watch_valid;
 
-  // Head whose lines are settled, and whose outputs are free
+  // Head whose lines are settled, and whose outputs are free. An update in flight for a line
+  // decides alone: READY settles it, anything else waits for the tag state.
   logic [TAG_BANKS-1:0] line_settled;
   logic                 head_free;
 
   always_comb begin
     for (int index = 0; index < TAG_BANKS; index++) begin
-      line_settled[index] = !rd.rd_entry.side.line_valid[index] || head_state_bad[index]
-                            || head_state[index] == LINE_READY
-                            || head_state[index] == LINE_ERROR;
+      if (update_valid[index]
+          && update_index[index] == rd.rd_entry.side.line_slot[index][TAG_INDEX_W-1:0]) begin
+        line_settled[index] = !rd.rd_entry.side.line_valid[index]
+                              || update_state[index] == LINE_READY;
+      end else begin
+        line_settled[index] = !rd.rd_entry.side.line_valid[index] || head_state_bad[index]
+                              || head_state[index] == LINE_READY
+                              || head_state[index] == LINE_ERROR;
+      end
     end
   end
 
@@ -189,7 +202,7 @@ module abt_fv_data
     end
   end
 
-  // Heads taken with each kind of line, and after a rewind
+  // Heads taken with each kind of line, after a rewind, and on a READY update in flight
   always_comb begin
     if (rst_n) begin
       cover (rd.rd_advance && (&rd.rd_entry.side.line_valid) && !rd.rd_payload_bad
@@ -200,6 +213,10 @@ module abt_fv_data
              && head_state_bad[0]);
       cover (rd.rd_advance && rd.rd_payload_bad);
       cover (rd.rd_advance && rewound && !refetch_wait);
+      cover (rd.rd_advance && rd.rd_entry.side.line_valid[0] && !rd.rd_payload_bad
+             && update_valid[0]
+             && update_index[0] == rd.rd_entry.side.line_slot[0][TAG_INDEX_W-1:0]
+             && update_state[0] == LINE_READY && head_state[0] == LINE_PENDING);
     end
   end
 endmodule

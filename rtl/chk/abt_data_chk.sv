@@ -2,29 +2,35 @@
 module abt_data_chk
   import abt_pkg::*;
 (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             pass_valid,
-    input logic                                             pass_ready,
-    input pass_raw_t                                        pass_data,
-    input logic                                             fault_valid,
-    input logic                                             fault_ready,
-    input fault_rec_t                                       fault_data,
-    input logic                                             refetch_valid,
-    input logic                                             refetch_ready,
-    input logic       [         SLOT_W-1:0]                 refetch_slot,
-    input logic                                             refetch_va_bad,
-    input logic                                             watch_valid,
-    input logic                                             rd_valid,
-    input logic                                             rd_advance,
-    input logic                                             retire,
-    input logic                                             rewind,
-    input logic                                             check_valid,
-    input logic                                             issue,
-    input logic                                             payload_bad,
-    input logic       [      TAG_BANKS-1:0]                 line_valid,
-    input texel_ref_t [TEXELS_PER_PASS-1:0]                 head_texel,
-    input logic       [     DATA_BANKS-1:0][TAG_BANK_W-1:0] bank_line
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               pass_valid,
+    input logic                                               pass_ready,
+    input pass_raw_t                                          pass_data,
+    input logic                                               fault_valid,
+    input logic                                               fault_ready,
+    input fault_rec_t                                         fault_data,
+    input logic                                               refetch_valid,
+    input logic                                               refetch_ready,
+    input logic        [         SLOT_W-1:0]                  refetch_slot,
+    input logic                                               refetch_va_bad,
+    input logic                                               watch_valid,
+    input logic                                               rd_valid,
+    input logic                                               rd_advance,
+    input logic                                               retire,
+    input logic                                               rewind,
+    input logic                                               check_valid,
+    input logic                                               issue,
+    input logic                                               payload_bad,
+    input logic        [      TAG_BANKS-1:0]                  line_valid,
+    input texel_ref_t  [TEXELS_PER_PASS-1:0]                  head_texel,
+    input logic        [     DATA_BANKS-1:0][ TAG_BANK_W-1:0] bank_line,
+    input logic        [      TAG_BANKS-1:0][     SLOT_W-1:0] line_slot,
+    input logic        [      TAG_BANKS-1:0]                  update_valid,
+    input logic        [      TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
+    input line_state_e [      TAG_BANKS-1:0]                  update_state,
+    input logic                                               fill_valid,
+    input logic        [         SLOT_W-1:0]                  fill_slot
 );
   // Longest wait on a refetch. Memory answers within a few hundred clocks, so this is only
   // reached when nothing will ever end the wait.
@@ -97,6 +103,25 @@ module abt_data_chk
   a_retire_or_rewind :
   assert property (@(posedge clk) disable iff (!rst_n) !(retire && rewind));
 
+  // A line is read early on its READY update only because every beat of it was on the fill
+  // port before that update, so the banks hold or write it by the time of the read. A line
+  // whose update in flight is anything else is not read before the tag stage shows it.
+  for (genvar index = 0; index < TAG_BANKS; index++) begin : g_line
+    logic in_flight;
+
+    assign in_flight = update_valid[index]
+                       && update_index[index] == line_slot[index][TAG_INDEX_W-1:0];
+
+    a_ready_after_fill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (update_valid[index] && update_state[index] == LINE_READY)
+        |-> !(fill_valid && fill_slot == {TAG_BANK_W'(index), update_index[index]}));
+    a_read_in_flight_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (issue && !payload_bad && line_valid[index] && in_flight)
+        |-> update_state[index] == LINE_READY);
+  end
+
   // Every data bank of a sub-pass belongs to one of its lines; border and corner
   // texels take no line
   for (genvar texel = 0; texel < TEXELS_PER_PASS; texel++) begin : g_texel
@@ -132,5 +157,11 @@ bind abt_data abt_data_chk u_chk (
     .payload_bad(rd.rd_payload_bad),
     .line_valid(rd.rd_entry.side.line_valid),
     .head_texel(head_texel),
-    .bank_line(head.bank_line)
+    .bank_line(head.bank_line),
+    .line_slot(rd.rd_entry.side.line_slot),
+    .update_valid(line.update_valid),
+    .update_index(line.update_index),
+    .update_state(line.update_state),
+    .fill_valid(line.fill_valid),
+    .fill_slot(line.fill_slot)
 );

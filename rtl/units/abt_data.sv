@@ -1,8 +1,9 @@
 // Data store side of the texel cache. The entry at the footprint FIFO read pointer waits until
-// each of its lines is READY or ERROR, then reads one row per data bank. The rows are corrected
-// a cycle later, and the entry retires and releases its lines only once its rows passed the
-// check. A double-bit error or a bad line state rewinds the FIFO to the failing entry and
-// refetches the line, and the sub-passes of a pass are gathered into one pass for decode.
+// each of its lines is READY or ERROR, or has a READY update on its way to the tag stage, then
+// reads one row per data bank. The rows are corrected a cycle later, and the entry retires and
+// releases its lines only once its rows passed the check. A double-bit error or a bad line
+// state rewinds the FIFO to the failing entry and refetches the line, and the sub-passes of a
+// pass are gathered into one pass for decode.
 module abt_data
   import abt_pkg::*;
   import abt_data_pkg::*;
@@ -70,6 +71,9 @@ module abt_data
       .head_line_va(line.head_line_va),
       .head_data_error(line.head_data_error),
       .head_tag_bad(line.head_tag_bad),
+      .update_valid(line.update_valid),
+      .update_index(line.update_index),
+      .update_state(line.update_state),
       .read_free(read_free),
       .hold(refetch_wait || check_rewind),
       .head(head),

@@ -1,7 +1,9 @@
 // Head check and bank issue of the data store. The entry at the footprint FIFO read pointer
 // goes ahead once each of its lines is READY or ERROR, or has a bad state that will end in a
 // refetch. It then reads one row in every data bank that one of its texels uses, the row of
-// the line that texel belongs to.
+// the line that texel belongs to. A line state update still in the miss table's output
+// register is newer than the tag state, so it decides for its line: READY is taken a cycle
+// early, and any other state waits until the tag stage shows it.
 module abt_data_head
   import abt_pkg::*;
   import abt_data_pkg::*;
@@ -20,6 +22,11 @@ module abt_data_head
     input logic        [TAG_BANKS-1:0]                head_data_error,
     input logic        [TAG_BANKS-1:0]                head_tag_bad,
 
+    // Line state updates in flight, one per tag bank
+    input logic        [TAG_BANKS-1:0]                  update_valid,
+    input logic        [TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
+    input line_state_e [TAG_BANKS-1:0]                  update_state,
+
     // Issue
     input  logic                               read_free,
     input  logic                               hold,
@@ -31,6 +38,7 @@ module abt_data_head
 );
   texel_ref_t [TEXELS_PER_PASS-1:0] texel;
   logic       [      TAG_BANKS-1:0] line_ready;
+  logic       [      TAG_BANKS-1:0] in_flight;
   logic       [     DATA_BANKS-1:0] bank_used;
   logic                             head_ready;
 
@@ -41,12 +49,18 @@ module abt_data_head
     head.payload_bad = rd_payload_bad;
     head.side_repaired = rd_side_repaired;
 
-    // Line states
+    // Line states. Line i of an entry sits in tag bank i, so only that bank's update can be
+    // for it. The update rewrites the state and its parity, so a bad stored state under a
+    // READY update is not a failure.
     for (int index = 0; index < TAG_BANKS; index++) begin
       automatic logic used = rd_entry.side.line_valid[index];
-      head.line_bad[index] = used && head_state_bad[index];
-      line_ready[index] = used && !head_state_bad[index] && head_state[index] == LINE_READY;
-      head.line_error[index] = used && !head_state_bad[index] && head_state[index] == LINE_ERROR;
+      in_flight[index] = update_valid[index]
+                         && update_index[index] == rd_entry.side.line_slot[index][TAG_INDEX_W-1:0];
+      head.line_bad[index] = used && !in_flight[index] && head_state_bad[index];
+      line_ready[index] = used && (in_flight[index] ? update_state[index] == LINE_READY
+                                   : !head_state_bad[index] && head_state[index] == LINE_READY);
+      head.line_error[index] = used && !in_flight[index] && !head_state_bad[index]
+                               && head_state[index] == LINE_ERROR;
       head.line_xlate[index] = head_xlate[index];
       head.line_data_error[index] = head_data_error[index];
       head.line_tag_bad[index] = used && head_tag_bad[index];

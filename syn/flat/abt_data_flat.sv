@@ -2,41 +2,44 @@
 module abt_data_flat
   import abt_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        rd_valid,
-    input  fp_entry_t                                   rd_entry,
-    input  logic                                        rd_payload_bad,
-    input  logic                                        rd_side_repaired,
-    output logic                                        rd_advance,
-    output logic                                        retire,
-    output logic                                        rewind,
-    output logic        [ TAG_BANKS-1:0][   SLOT_W-1:0] head_slot,
-    input  line_state_e [ TAG_BANKS-1:0]                head_state,
-    input  logic        [ TAG_BANKS-1:0]                head_state_bad,
-    input  logic        [ TAG_BANKS-1:0]                head_xlate,
-    input  logic        [ TAG_BANKS-1:0][LINE_VA_W-1:0] head_line_va,
-    input  logic        [ TAG_BANKS-1:0]                head_data_error,
-    input  logic        [ TAG_BANKS-1:0]                head_tag_bad,
-    output logic                                        release_valid,
-    output logic        [ TAG_BANKS-1:0]                release_line,
-    output logic        [ TAG_BANKS-1:0][   SLOT_W-1:0] release_slot,
-    output logic                                        refetch_valid,
-    output logic        [    SLOT_W-1:0]                refetch_slot,
-    output logic        [ LINE_VA_W-1:0]                refetch_line_va,
-    input  logic                                        refetch_ready,
-    output logic                                        refetch_va_bad,
-    input  logic                                        fill_valid,
-    input  logic        [    SLOT_W-1:0]                fill_slot,
-    input  logic                                        fill_half,
-    input  logic        [AXI_DATA_W-1:0]                fill_data,
-    output logic                                        pass_out_valid,
-    output pass_raw_t                                   pass_out_data,
-    input  logic                                        pass_out_ready,
-    output logic                                        fault_out_valid,
-    output fault_rec_t                                  fault_out_data,
-    input  logic                                        fault_out_ready,
-    output err_count_t                                  err_event
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          rd_valid,
+    input  fp_entry_t                                     rd_entry,
+    input  logic                                          rd_payload_bad,
+    input  logic                                          rd_side_repaired,
+    output logic                                          rd_advance,
+    output logic                                          retire,
+    output logic                                          rewind,
+    output logic        [ TAG_BANKS-1:0][     SLOT_W-1:0] head_slot,
+    input  line_state_e [ TAG_BANKS-1:0]                  head_state,
+    input  logic        [ TAG_BANKS-1:0]                  head_state_bad,
+    input  logic        [ TAG_BANKS-1:0]                  head_xlate,
+    input  logic        [ TAG_BANKS-1:0][  LINE_VA_W-1:0] head_line_va,
+    input  logic        [ TAG_BANKS-1:0]                  head_data_error,
+    input  logic        [ TAG_BANKS-1:0]                  head_tag_bad,
+    input  logic        [ TAG_BANKS-1:0]                  update_valid,
+    input  logic        [ TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
+    input  line_state_e [ TAG_BANKS-1:0]                  update_state,
+    output logic                                          release_valid,
+    output logic        [ TAG_BANKS-1:0]                  release_line,
+    output logic        [ TAG_BANKS-1:0][     SLOT_W-1:0] release_slot,
+    output logic                                          refetch_valid,
+    output logic        [    SLOT_W-1:0]                  refetch_slot,
+    output logic        [ LINE_VA_W-1:0]                  refetch_line_va,
+    input  logic                                          refetch_ready,
+    output logic                                          refetch_va_bad,
+    input  logic                                          fill_valid,
+    input  logic        [    SLOT_W-1:0]                  fill_slot,
+    input  logic                                          fill_half,
+    input  logic        [AXI_DATA_W-1:0]                  fill_data,
+    output logic                                          pass_out_valid,
+    output pass_raw_t                                     pass_out_data,
+    input  logic                                          pass_out_ready,
+    output logic                                          fault_out_valid,
+    output fault_rec_t                                    fault_out_data,
+    input  logic                                          fault_out_ready,
+    output err_count_t                                    err_event
 );
   abt_fpfifo_if rd (
       .clk  (clk),
@@ -74,6 +77,9 @@ module abt_data_flat
   assign line.head_line_va = head_line_va;
   assign line.head_data_error = head_data_error;
   assign line.head_tag_bad = head_tag_bad;
+  assign line.update_valid = update_valid;
+  assign line.update_index = update_index;
+  assign line.update_state = update_state;
   assign release_valid = line.release_valid;
   assign release_line = line.release_line;
   assign release_slot = line.release_slot;

@@ -121,6 +121,9 @@ class MissModel:
             drive["update"] = (ct.LINE_PENDING, 0)
             job["step"] = "beat0"
             job["due"] = cycle + self.rng.randint(*self.latency)
+        elif job["step"] == "ready":
+            drive["update"] = (ct.LINE_READY, 0)
+            self.finish(job)
         elif kind == "xlate":
             drive["update"] = (ct.LINE_ERROR, 1)
             self.finish(job)
@@ -136,11 +139,12 @@ class MissModel:
             job["due"] = cycle + 1
         else:
             drive["fill"] = (1, job["va"])
-            drive["update"] = (ct.LINE_READY, 0)
             if job["refetch"] and self.corrupt_refetches > 0:
                 self.corrupt_refetches -= 1
                 drive["corrupt"] = True
-            self.finish(job)
+            # Like the miss table's output register, READY follows the last beat by a cycle
+            job["step"] = "ready"
+            job["due"] = cycle + 1
         return drive
 
     def finish(self, job):
