@@ -102,7 +102,56 @@ one waiting.
 The data store (``abt_data``) has 8 banks of 256 rows, each row two 64-bit
 words with their own SECDED. It reads the FIFO head entry once every line of
 it is READY or ERROR, corrects single-bit errors and gathers the texels of a
-pass for decode.
+pass for decode. It is built from four parts:
+
+======================  =====================================================
+Module                  Contents
+======================  =====================================================
+``abt_data_head``       head check of the entry's lines, bank rows and read
+                        enables, the issue decision
+``abt_data_store``      the banks, their fill registers and read bypass, and
+                        SECDED encode and decode
+``abt_data_check``      read and check stages, retire or rewind, the refetch
+                        request and its wait, error events
+``abt_data_pass``       pass assembly, the single pass of a lost quad, and
+                        fault records
+======================  =====================================================
+
+Each bank registers its own copy of a fill beat's slot and encoded data and
+writes it into the RAM a cycle after the beat arrives. With one register for
+all banks, one net would drive all 48 RAM macros, and an earlier version of
+the store missed the clock on exactly that net. The RAM returns the old row
+when a row is read in the cycle it is written, so each bank keeps the code it
+writes beside the RAM output and selects it for such a read. SECDED decode
+comes after that selection, so a bypassed row is checked like any other.
+
+The miss table's READY reaches the tag stage two cycles after the last beat,
+because it leaves the miss table through an output register. The head check
+looks at that register too. Line i of an entry always sits in tag bank i, so
+bank i's update, when valid for the line's index, decides that line's state in
+place of the tag stage. A READY update lets the entry read in the cycle after
+the last beat. Any other update waits a cycle until the tag stage shows it,
+because an ERROR line needs fields that only the tag stage holds and a
+PENDING line must not be read. For a miss whose last R beat the miss table
+takes in cycle t, this gives:
+
+=====  ==========================================  ==========================
+Cycle  Miss table                                  Data store
+=====  ==========================================  ==========================
+t+1    last beat on the fill port                  beat into the fill
+                                                   registers of its 4 banks
+t+2    READY in the output register                banks write the beat, the
+                                                   head reads it through the
+                                                   bypass
+t+3    tag stage shows READY                       rows checked
+=====  ==========================================  ==========================
+
+The cache unit bench fails if the read comes later than two cycles after the R
+beat (case ``fill_to_read`` under ``make test``).
+
+The read stage loads whenever it is free rather than on issue, so the line
+states that decide issue drive only the 8 bank read enables and not the 706
+flops of the stage.
 
 Decode (``abt_decode``) turns 16 texels per clock into exact channel values,
 including the sRGB table and BC1 to BC5. The filter (``abt_filter``) weights
