@@ -38,7 +38,7 @@ moves to the list at the end.
 | M21 | rtl/units/abt_miss_refetch.sv:311 | data | minus-to-plus | `pa_code[ECC_DATA_W-1:LINE_PA_W]};` | `pa_code[ECC_DATA_W+1:LINE_PA_W]};` | unit:miss | waived: the line only feeds the lint sink unused_bits, which has no load, so no output can change |
 | M22 | rtl/lib/abt_fp32_mul.sv:31 | data | invert-rhs | `assign exp_a = a[30:23];` | `assign exp_a = ~(a[30:23]);` | unit:lod | killed by unit:lod:test_cube_faces |
 | M23 | rtl/units/abt_cube_recip.sv:50 | data | invert-rhs | `assign seed_fraction = RECIP_SEED[value[22:22-RECIP_INDEX_W+1]][RECIP_SEED_W-2:0];` | `assign seed_fraction = ~(RECIP_SEED[value[22:22-RECIP_INDEX_W+1]][RECIP_SEED_W-2:0]);` | unit:lod | killed by unit:lod:test_cube_faces |
-| M24 | rtl/units/abt_data.sv:461 | data | invert-rhs | `pass_emit = pass_next;` | `pass_emit = ~(pass_next);` | unit:cache | killed by unit:cache:same_line_twice |
+| M24 | rtl/units/abt_data_pass.sv:179 | data | invert-rhs | `pass_emit = pass_next;` | `pass_emit = ~(pass_next);` | unit:cache | killed by unit:cache:same_line_twice |
 | M25 | rtl/units/abt_addr_coord.sv:181 | data | invert-rhs | `part_low_1 <= PART_W'(probe_pos[PROBE_POS_W-2:0]) * PART_W'(step[HALF_MANT_W-1:0]);` | `part_low_1 <= ~(PART_W'(probe_pos[PROBE_POS_W-2:0]) * PART_W'(step[HALF_MANT_W-1:0]));` | unit:addr | killed by unit:addr:test_anisotropic_trilinear |
 | M26 | rtl/units/abt_decode.sv:212 | data | invert-rhs | `color = '0;` | `color = ~('0);` | unit:filter | killed by unit:filter:nearest_formats |
 | M27 | rtl/units/abt_utlb.sv:347 | data | invert-rhs | `assign mmu_req_id = mmu_req_id_q;` | `assign mmu_req_id = ~(mmu_req_id_q);` | unit:utlb | killed by unit:utlb:hits_and_page_sizes |
@@ -48,7 +48,7 @@ moves to the list at the end.
 | M31 | rtl/units/abt_miss_route.sv:175 | control | invert-rhs | `assign client_last = last_q;` | `assign client_last = ~(last_q);` | unit:miss | killed by unit:miss:descriptor_client |
 | M32 | rtl/units/abt_miss_route.sv:165 | control | invert-rhs | `assign fill_valid = write;` | `assign fill_valid = ~(write);` | unit:miss | killed by unit:miss:fills |
 | M33 | rtl/units/abt_miss_ar.sv:226 | control | invert-rhs | `assign refetch_go = ar_load && refetch_want;` | `assign refetch_go = ~(ar_load && refetch_want);` | unit:miss | killed by unit:miss:fills |
-| M34 | rtl/units/abt_data.sv:463 | data | invert-rhs | `pass_emit.fault_va = bus_va_next;` | `pass_emit.fault_va = ~(bus_va_next);` | unit:cache | killed by unit:cache:same_line_twice |
+| M34 | rtl/units/abt_data_pass.sv:181 | data | invert-rhs | `pass_emit.fault_va = bus_va_next;` | `pass_emit.fault_va = ~(bus_va_next);` | unit:cache | killed by unit:cache:same_line_twice |
 | M35 | rtl/units/abt_cube_layer.sv:19 | data | invert-rhs | `assign mantissa = {1'b1, r[22:0]};` | `assign mantissa = ~({1'b1, r[22:0]});` | unit:lod | killed by unit:lod:test_lane_mask_and_status |
 | M36 | rtl/units/abt_tag.sv:406 | control | invert-rhs | `err_next[CNT_META_ERROR] = EVENT_W'(meta_sent);` | `err_next[CNT_META_ERROR] = ~(EVENT_W'(meta_sent));` | unit:cache | killed by unit:cache:refcount_errors |
 
@@ -62,6 +62,9 @@ location was moved to the formatted line number.
 The FP32 adder and multiplier of the cube front moved unchanged into rtl/lib as
 abt_fp32_add.sv and abt_fp32_mul.sv, so M18, M22 and M28 name those files now.
 Their lines and faults are the same.
+
+The data store was split into its head check, check stage and pass assembly,
+so M24 and M34 name abt_data_pass.sv now, with the same lines and faults.
 
 M34 survived its first run, because the cache bench checked the fault address
 of a pass only for translation faults. The bench now also expects the address
