@@ -93,8 +93,9 @@ When the translation queue is empty, a new allocation goes to the micro-TLB in
 its own cycle, and a hit loads the AR register directly when the channel is
 free, so a miss reaches ``m_axi_arvalid`` 4 cycles after the tag stage
 allocates it (5 after its lookup). Entries that find the queue or the channel
-busy wait in the table and are picked in turn. The line's READY or ERROR goes
-out in the cycle of its last data write. Entries that end without a good fill
+busy wait in the table and are picked in turn. The line's READY or ERROR is
+chosen in the cycle of its last data write and reaches the tag stage a cycle
+later from the update register (see below). Entries that end without a good fill
 are closed one at a time, the refetch entry first and the fills round-robin, so
 entries that fault again right after their reallocation cannot keep an older
 one waiting.

@@ -1,4 +1,4 @@
-// Line state updates of the miss table. A completed burst goes out from the beat register in the
+// Line state updates of the miss table. A completed burst is chosen from the beat register in the
 // cycle of its last data write. An entry close or a refetch start is registered first and waits
 // while a burst completes; it is taken only in a cycle without one, when the register is sure to
 // empty. The chosen update then leaves through an output register with one copy per tag bank,
