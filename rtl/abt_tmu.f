@@ -23,6 +23,9 @@ rtl/lib/abt_ram_1p.sv
 rtl/lib/abt_ram_1r1w.sv
 rtl/lib/abt_fifo.sv
 rtl/lib/abt_skid.sv
+rtl/lib/abt_reg_copies.sv
+rtl/lib/abt_skid_wide.sv
+rtl/lib/abt_stage_reg.sv
 rtl/lib/abt_fp32_add.sv
 rtl/lib/abt_fp32_mul.sv
 rtl/units/abt_fe_reqram.sv

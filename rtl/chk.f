@@ -22,3 +22,5 @@ rtl/chk/abt_fpfifo_prop_chk.sv
 rtl/chk/abt_miss_prop_chk.sv
 rtl/chk/abt_tag_prop_chk.sv
 rtl/chk/abt_data_prop_chk.sv
+rtl/chk/abt_reg_copies_chk.sv
+rtl/chk/abt_skid_wide_chk.sv

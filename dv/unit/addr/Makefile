@@ -9,12 +9,17 @@ VERILOG_SOURCES := \
 	$(REPO)/rtl/units/abt_addr_pkg.sv \
 	$(REPO)/rtl/if/abt_stream_if.sv \
 	$(REPO)/rtl/lib/abt_skid.sv \
+	$(REPO)/rtl/lib/abt_reg_copies.sv \
+	$(REPO)/rtl/lib/abt_skid_wide.sv \
+	$(REPO)/rtl/lib/abt_stage_reg.sv \
 	$(REPO)/rtl/units/abt_addr_seq.sv \
 	$(REPO)/rtl/units/abt_addr_coord.sv \
 	$(REPO)/rtl/units/abt_addr_foot.sv \
 	$(REPO)/rtl/units/abt_addr_split.sv \
 	$(REPO)/rtl/units/abt_addr.sv \
 	$(REPO)/rtl/chk/abt_addr_chk.sv \
+	$(REPO)/rtl/chk/abt_reg_copies_chk.sv \
+	$(REPO)/rtl/chk/abt_skid_wide_chk.sv \
 	$(REPO)/dv/unit/addr/abt_addr_tb.sv
 
 COCOTB_TOPLEVEL := abt_addr_tb

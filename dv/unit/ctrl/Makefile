@@ -21,12 +21,17 @@ VERILOG_SOURCES = \
 	$(REPO)/rtl/lib/abt_ram_1r1w.sv \
 	$(REPO)/rtl/lib/abt_fifo.sv \
 	$(REPO)/rtl/lib/abt_skid.sv \
+	$(REPO)/rtl/lib/abt_reg_copies.sv \
+	$(REPO)/rtl/lib/abt_skid_wide.sv \
+	$(REPO)/rtl/lib/abt_stage_reg.sv \
 	$(REPO)/rtl/units/abt_fe_reqram.sv \
 	$(REPO)/rtl/units/abt_fe.sv \
 	$(REPO)/rtl/units/abt_regs.sv \
 	$(REPO)/rtl/units/abt_ret.sv \
 	$(REPO)/rtl/units/abt_fault.sv \
 	$(REPO)/rtl/chk/abt_fe_chk.sv \
+	$(REPO)/rtl/chk/abt_reg_copies_chk.sv \
+	$(REPO)/rtl/chk/abt_skid_wide_chk.sv \
 	$(REPO)/rtl/chk/abt_regs_chk.sv \
 	$(REPO)/rtl/chk/abt_ret_chk.sv \
 	$(REPO)/rtl/chk/abt_fault_chk.sv \

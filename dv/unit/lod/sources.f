@@ -3,6 +3,9 @@ rtl/units/abt_lod_tables_pkg.sv
 rtl/units/abt_cube_tables_pkg.sv
 rtl/if/abt_stream_if.sv
 rtl/lib/abt_skid.sv
+rtl/lib/abt_reg_copies.sv
+rtl/lib/abt_skid_wide.sv
+rtl/lib/abt_stage_reg.sv
 rtl/lib/abt_ram_1r1w.sv
 rtl/lib/abt_fp32_add.sv
 rtl/lib/abt_fp32_mul.sv
@@ -15,3 +18,5 @@ rtl/units/abt_lod_lane.sv
 rtl/units/abt_lod.sv
 rtl/chk/abt_cube_chk.sv
 rtl/chk/abt_lod_chk.sv
+rtl/chk/abt_reg_copies_chk.sv
+rtl/chk/abt_skid_wide_chk.sv
