@@ -1,18 +1,23 @@
 // Checker bound into abt_lod: handshake, order and per-lane result invariants
 module abt_lod_chk
   import abt_pkg::*;
-(
-    input logic       clk,
-    input logic       rst_n,
-    input logic       in_valid,
-    input logic       in_ready,
+#(
+    parameter int unsigned STAGES = 5,
+    parameter int unsigned COPIES = 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    in_valid,
+    input logic                    in_ready,
+    input logic       [COPIES-1:0] advance,
+    input logic       [STAGES-1:0] stage_valid,
     // Only the order fields of the input are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input quad_face_t in_data,
+    input quad_face_t              in_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       out_valid,
-    input logic       out_ready,
-    input quad_lod_t  out_data
+    input logic                    out_valid,
+    input logic                    out_ready,
+    input quad_lod_t               out_data
 );
   localparam int unsigned DEPTH = 8;
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -64,6 +69,13 @@ module abt_lod_chk
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
+
+  // Every stage and lane stalls together on its own copy of the registered ready
+  a_advance_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) advance == {COPIES{in_ready}});
+
+  a_stall_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_ready |=> $stable(stage_valid));
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -122,11 +134,16 @@ module abt_lod_chk
   end
 endmodule
 
-bind abt_lod abt_lod_chk u_chk (
+bind abt_lod abt_lod_chk #(
+    .STAGES(STAGES),
+    .COPIES(COPIES)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(quad_in.valid),
     .in_ready(quad_in.ready),
+    .advance(advance),
+    .stage_valid(stage_valid),
     .in_data(quad_in.data),
     .out_valid(quad_out.valid),
     .out_ready(quad_out.ready),

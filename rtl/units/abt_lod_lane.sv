@@ -1,13 +1,15 @@
-// Level of detail for one lane, five register stages with a shared enable.
+// Level of detail for one lane, five register stages, each with its own enable.
 // Every step runs in the log2 domain with 8 fraction bits, so scaling by the texture
 // size is an add and the anisotropy ratio is a subtract. A zero derivative enters as
 // the most negative Q8.8 value and takes part in the arithmetic like any other.
 module abt_lod_lane
   import abt_pkg::*;
   import abt_lod_tables_pkg::*;
-(
+#(
+    parameter int unsigned STAGES = 5
+) (
     input  logic                      clk,
-    input  logic                      enable,
+    input  logic        [ STAGES-1:0] enable,
     input  lane_face_t                lane_in,
     input  logic                      active_in,
     input  op_e                       op,
@@ -154,7 +156,7 @@ module abt_lod_lane
   lod_samp_t                                s1_samp;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[0]) begin
       s1_active <= active_in;
       s1_s <= lane_in.s;
       s1_t <= lane_in.t;
@@ -211,7 +213,7 @@ module abt_lod_lane
   lod_samp_t                             s2_samp;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[1]) begin
       s2_active <= s1_active;
       s2_s <= s1_s;
       s2_t <= s1_t;
@@ -255,7 +257,7 @@ module abt_lod_lane
   lod_samp_t                 s3_samp;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[2]) begin
       s3_active <= s2_active;
       s3_s <= s2_s;
       s3_t <= s2_t;
@@ -323,7 +325,7 @@ module abt_lod_lane
   mip_mode_e                 s4_mip_mode;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[3]) begin
       s4_active <= s3_active;
       s4_s <= s3_s;
       s4_t <= s3_t;
@@ -372,7 +374,7 @@ module abt_lod_lane
   mip_mode_e               s5_mip_mode;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[4]) begin
       s5_active <= s4_active;
       s5_s <= s4_s;
       s5_t <= s4_t;
