@@ -1,7 +1,11 @@
 // Assertions for the addressing unit
 module abt_addr_chk
   import abt_pkg::*;
-(
+  import abt_addr_pkg::*;
+#(
+    parameter int unsigned COPIES = 1,
+    parameter int unsigned SPLIT_COPIES = 1
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            quad_valid,
@@ -12,7 +16,11 @@ module abt_addr_chk
     input subpass_t                        sub,
     input logic                            split_valid,
     input logic      [TEXELS_PER_PASS-1:0] split_remaining,
-    input logic      [TEXELS_PER_PASS-1:0] split_take
+    input logic      [TEXELS_PER_PASS-1:0] split_take,
+    input logic      [         COPIES-1:0] advance,
+    input logic      [   SPLIT_COPIES-1:0] split_ready,
+    input logic      [     COORD_STAGES:1] side_valid,
+    input logic      [      FOOT_STAGES:1] foot_valid
 );
   logic inside_pass;
   logic bank_clash;
@@ -34,6 +42,23 @@ module abt_addr_chk
       sub
   ))
   else $error("sub_out changed while stalled");
+
+  // Every register stage stalls together on its own copy of the registered ready
+  advance_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) advance == {COPIES{advance[0]}})
+  else $error("copies of the stall enable differ");
+
+  split_ready_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) split_ready == {SPLIT_COPIES{split_ready[0]}})
+  else $error("copies of the splitter's output ready differ");
+
+  stall_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !advance[0] |=> $stable(
+      side_valid
+  ) && $stable(
+      foot_valid
+  ))
+  else $error("a stage moved while the pipeline stalled");
 
   // Quad contract from LOD: probe counts, the quad's largest count, and a coarser level for
   // every blending lane
@@ -130,7 +155,10 @@ module abt_addr_chk
   else $error("split took no texel");
 endmodule
 
-bind abt_addr abt_addr_chk u_chk (
+bind abt_addr abt_addr_chk #(
+    .COPIES(COPIES),
+    .SPLIT_COPIES(SPLIT_COPIES)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .quad_valid(quad_in.valid),
@@ -141,5 +169,9 @@ bind abt_addr abt_addr_chk u_chk (
     .sub(sub_out.data),
     .split_valid(u_split.pass_valid),
     .split_remaining(u_split.remaining),
-    .split_take(u_split.take)
+    .split_take(u_split.take),
+    .advance(advance),
+    .split_ready(split_ready),
+    .side_valid(side_valid),
+    .foot_valid(foot_valid)
 );

@@ -9,16 +9,16 @@ module abt_addr_coord
   import abt_addr_pkg::*;
   import abt_addr_tables_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         advance,
-    input  logic       [     FP32_W-1:0] coord,
-    input  logic       [     FP32_W-1:0] step,
-    input  logic       [PROBE_POS_W-1:0] probe_pos,
-    input  addr_mode_e                   mode,
-    input  logic                         cube,
-    input  logic       [     SIZE_W-1:0] size,
-    input  logic                         linear,
-    output axis_foot_t                   foot
+    input  logic                          clk,
+    input  logic       [COORD_STAGES-1:0] advance,
+    input  logic       [      FP32_W-1:0] coord,
+    input  logic       [      FP32_W-1:0] step,
+    input  logic       [ PROBE_POS_W-1:0] probe_pos,
+    input  addr_mode_e                    mode,
+    input  logic                          cube,
+    input  logic       [      SIZE_W-1:0] size,
+    input  logic                          linear,
+    output axis_foot_t                    foot
 );
   localparam int unsigned OFS_W = 29;
   localparam int unsigned PRODUCT_W = 39;
@@ -176,7 +176,7 @@ module abt_addr_coord
   logic                    linear_1;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[0]) begin
       fix_1 <= convert(coord);
       part_low_1 <= PART_W'(probe_pos[PROBE_POS_W-2:0]) * PART_W'(step[HALF_MANT_W-1:0]);
       part_high_1 <= PART_W'(probe_pos[PROBE_POS_W-2:0]) * PART_W'({1'b1, step[22:HALF_MANT_W]});
@@ -203,7 +203,7 @@ module abt_addr_coord
   logic                        linear_2;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[1]) begin
       product_2 <= (PRODUCT_W'(part_high_1) << HALF_MANT_W) + PRODUCT_W'(part_low_1);
       reduced_2 <= reduce(fix_1, mode_1, face_1);
       negative_2 <= negative_1;
@@ -234,7 +234,7 @@ module abt_addr_coord
     logic [          26:0] magnitude;
     logic                  sticky;
     logic                  big;
-    if (advance) begin
+    if (advance[2]) begin
       sticky = 1'b0;
       if (exponent_2 >= EXP_STEP_ONE) begin
         shift = exponent_2 - EXP_STEP_ONE;
@@ -281,7 +281,7 @@ module abt_addr_coord
   always_ff @(posedge clk) begin
     logic        [     24:0] modular;
     logic signed [OFS_W-1:0] sum;
-    if (advance) begin
+    if (advance[3]) begin
       modular = reduced_3[24:0] + offset_mod_3;
       sum = OFS_W'(reduced_3) + offset_sat_3;
       if (face_3) begin
@@ -319,7 +319,7 @@ module abt_addr_coord
   logic                                 face_5;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[4]) begin
       low_5 <= (SPLIT_W + SIZE_W)'(probe_4[SPLIT_W-1:0]) * (SPLIT_W + SIZE_W)'(size_4);
       high_5 <= $signed(probe_4[FIX_W-1:SPLIT_W]) * $signed({1'b0, size_4});
       size_5 <= size_4;
@@ -339,7 +339,7 @@ module abt_addr_coord
   always_ff @(posedge clk) begin
     logic signed [SCALED_W-1:0] scaled;
     logic signed [SCALED_W-1:0] half;
-    if (advance) begin
+    if (advance[5]) begin
       half   = linear_5 ? (SCALED_W'(1) <<< (FIX_FRAC_W - 1)) : '0;
       scaled = (SCALED_W'(high_5) <<< SPLIT_W) + SCALED_W'(low_5) - half;
       index_6 <= INDEX_W'(scaled >>> FIX_FRAC_W);
@@ -352,7 +352,7 @@ module abt_addr_coord
 
   // Stage 7: indices mapped by the address mode
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[6]) begin
       {foot.high0, foot.outside0, foot.index0} <= map_index(index_6, mode_6, face_6, size_6);
       {foot.high1, foot.outside1, foot.index1} <= map_index(
           index_6 + INDEX_W'(1), mode_6, face_6, size_6

@@ -7,19 +7,20 @@ module abt_addr_foot
   import abt_pkg::*;
   import abt_addr_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          advance,
-    input  pass_mark_t                    mark,
-    input  pass_info_t                    info,
-    input  tile_shape_t                   shape,
-    input  logic                          cube,
-    input  logic        [LEVEL_OFS_W-1:0] layer_stride,
-    input  lane_line_t  [      LANES-1:0] line,
-    input  axis_foot_t  [      LANES-1:0] foot_s,
-    input  axis_foot_t  [      LANES-1:0] foot_t,
-    output pass_foot_t                    pass
+    input  logic                           clk,
+    input  logic        [FOOT_ENABLES-1:0] advance,
+    input  pass_mark_t                     mark,
+    input  pass_info_t                     info,
+    input  tile_shape_t                    shape,
+    input  logic                           cube,
+    input  logic        [ LEVEL_OFS_W-1:0] layer_stride,
+    input  lane_line_t  [       LANES-1:0] line,
+    input  axis_foot_t  [       LANES-1:0] foot_s,
+    input  axis_foot_t  [       LANES-1:0] foot_t,
+    output pass_foot_t                     pass
 );
   localparam int unsigned IN_TILE_W = 4;
+  localparam int unsigned STAGE_ENABLES = LANES + 1;
   localparam int unsigned CUBE_FACES = 6;
   localparam int unsigned FACE_OFS_W = LEVEL_OFS_W + FACE_W;
 
@@ -161,14 +162,16 @@ module abt_addr_foot
     logic                    high_x;
     logic                    high_y;
     int unsigned             k;
-    if (advance) begin
-      mark_0  <= mark;
-      shape_0 <= shape;
-      cube_0  <= cube;
-      for (int f = 0; f < CUBE_FACES; f++) begin
-        face_base_0[f] <= FACE_OFS_W'(f) * FACE_OFS_W'(layer_stride);
+    begin
+      if (advance[0]) begin
+        mark_0  <= mark;
+        shape_0 <= shape;
+        cube_0  <= cube;
+        for (int f = 0; f < CUBE_FACES; f++) begin
+          face_base_0[f] <= FACE_OFS_W'(f) * FACE_OFS_W'(layer_stride);
+        end
+        line_0 <= line;
       end
-      line_0 <= line;
       weighted = info;
       for (int l = 0; l < LANES; l++) begin
         weighted.weight[l].alpha = info.weight[l].active ? foot_s[l].frac : '0;
@@ -205,10 +208,14 @@ module abt_addr_foot
             end
             mapped.face = entry.face;
           end
-          texel_0[k] <= mapped;
+          if (advance[1+l]) begin
+            texel_0[k] <= mapped;
+          end
         end
       end
-      info_0 <= weighted;
+      if (advance[0]) begin
+        info_0 <= weighted;
+      end
     end
   end
 
@@ -226,17 +233,21 @@ module abt_addr_foot
     tile_pos_t   pos_y;
     texel_ref_t  placed;
     int unsigned k;
-    if (advance) begin
-      mark_1 <= mark_0;
-      info_1 <= info_0;
+    begin
+      if (advance[STAGE_ENABLES]) begin
+        mark_1 <= mark_0;
+        info_1 <= info_0;
+      end
       for (int l = 0; l < LANES; l++) begin
         for (int c = 0; c < TEXELS_PER_LANE; c++) begin
           k = l * TEXELS_PER_LANE + c;
           pos_x = tile_pos(texel_0[k].column, shape_0.shift_x);
           pos_y = tile_pos(texel_0[k].row, shape_0.shift_y);
-          base_1[k] <= line_0[l].lane_base + LINE_VA_W'(pos_x.column);
-          row_1[k]  <= TILE_ROW_W'(pos_y.column) * TILE_ROW_W'(line_0[l].tiles_x);
-          face_1[k] <= cube_0 ? face_base_0[texel_0[k].face] : '0;
+          if (advance[STAGE_ENABLES+1+l]) begin
+            base_1[k] <= line_0[l].lane_base + LINE_VA_W'(pos_x.column);
+            row_1[k]  <= TILE_ROW_W'(pos_y.column) * TILE_ROW_W'(line_0[l].tiles_x);
+            face_1[k] <= cube_0 ? face_base_0[texel_0[k].face] : '0;
+          end
 
           // Border and corner texels need no line
           placed = '0;
@@ -250,7 +261,9 @@ module abt_addr_foot
             end
             placed.valid = 1'b1;
           end
-          texel_1[k] <= placed;
+          if (advance[STAGE_ENABLES+1+l]) begin
+            texel_1[k] <= placed;
+          end
         end
       end
     end
@@ -259,13 +272,15 @@ module abt_addr_foot
   // Stage 2: line addresses
   always_ff @(posedge clk) begin
     int unsigned k;
-    if (advance) begin
-      pass.mark  <= mark_1;
-      pass.info  <= info_1;
-      pass.texel <= texel_1;
-      for (int l = 0; l < LANES; l++) begin
-        for (int c = 0; c < TEXELS_PER_LANE; c++) begin
-          k = l * TEXELS_PER_LANE + c;
+    if (advance[2*STAGE_ENABLES]) begin
+      pass.mark <= mark_1;
+      pass.info <= info_1;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < TEXELS_PER_LANE; c++) begin
+        k = l * TEXELS_PER_LANE + c;
+        if (advance[2*STAGE_ENABLES+1+l]) begin
+          pass.texel[k] <= texel_1[k];
           pass.texel_va[k] <= base_1[k] + LINE_VA_W'(row_1[k]) + LINE_VA_W'(face_1[k]);
         end
       end

@@ -15,6 +15,10 @@ package abt_addr_pkg;
   localparam int unsigned COORD_STAGES = 7;
   localparam int unsigned FOOT_STAGES = 3;
 
+  // Copies of the stall enable: every footprint stage takes one for its pass fields
+  // and one per lane
+  localparam int unsigned FOOT_ENABLES = FOOT_STAGES * (LANES + 1);
+
   // Texel position within a tile decides the data bank layout
   typedef enum logic [1:0] {
     TILE_TEXEL32 = 2'd0,
@@ -65,6 +69,12 @@ package abt_addr_pkg;
     lane_pass_t [LANES-1:0] lane;
   } pass_token_t;
 
+  // The sequencer takes one copy of the stall enable for its counters and one per group
+  // of token bits
+  localparam int unsigned TOKEN_GROUP_W = 256;
+  localparam int unsigned TOKEN_GROUPS = ($bits(pass_token_t) + TOKEN_GROUP_W - 1) / TOKEN_GROUP_W;
+  localparam int unsigned SEQ_ENABLES = 1 + TOKEN_GROUPS;
+
   localparam int unsigned FACE_W = 3;
 
   // Per lane address inputs of the footprint unit; face and last index serve cube seams
@@ -94,5 +104,9 @@ package abt_addr_pkg;
     logic [TEXELS_PER_PASS-1:0][LINE_VA_W-1:0] texel_va;
     texel_ref_t [TEXELS_PER_PASS-1:0]          texel;
   } pass_foot_t;
+
+  // The splitter loads its pass in groups of bits, one copy of its load enable each
+  localparam int unsigned SPLIT_GROUP_W = 192;
+  localparam int unsigned SPLIT_GROUPS = ($bits(pass_foot_t) + SPLIT_GROUP_W - 1) / SPLIT_GROUP_W;
 
 endpackage

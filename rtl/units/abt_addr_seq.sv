@@ -7,14 +7,14 @@ module abt_addr_seq
   import abt_addr_pkg::*;
   import abt_addr_tables_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        quad_valid,
-    output logic        quad_ready,
-    input  quad_lod_t   quad,
-    input  logic        advance,
-    output logic        token_valid,
-    output pass_token_t token
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          quad_valid,
+    output logic                          quad_ready,
+    input  quad_lod_t                     quad,
+    input  logic        [SEQ_ENABLES-1:0] advance,
+    output logic                          token_valid,
+    output pass_token_t                   token
 );
   logic        [PROBE_W-1:0] probe;
   logic                      coarse;
@@ -42,7 +42,7 @@ module abt_addr_seq
     last_pass   = null_quad || ((probe >= probe_count) && (coarse || !two_levels));
   end
 
-  assign quad_ready = advance && last_pass;
+  assign quad_ready = advance[0] && last_pass;
 
   // Pass counters
   always_ff @(posedge clk) begin
@@ -50,7 +50,7 @@ module abt_addr_seq
       probe <= PROBE_W'(1);
       coarse <= 1'b0;
       token_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[0]) begin
       token_valid <= quad_valid;
       if (quad_valid) begin
         if (last_pass) begin
@@ -129,9 +129,13 @@ module abt_addr_seq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      token <= next_token;
-    end
-  end
+  abt_stage_reg #(
+      .payload_t(pass_token_t),
+      .GROUP_W  (TOKEN_GROUP_W)
+  ) u_token (
+      .clk   (clk),
+      .enable(advance[SEQ_ENABLES-1:1]),
+      .d     (next_token),
+      .q     (token)
+  );
 endmodule

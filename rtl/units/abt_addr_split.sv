@@ -5,33 +5,37 @@
 // the same rule once more. The first remaining texel always goes, so a pass ends after at
 // most 16 cycles, and two rounds come close to a sequential greedy pick. Border and corner
 // texels need no line and go with the first sub-pass.
+// The pass register loads in groups of bits, each group on its own copy of the valid flag
+// and of the output ready, so the load enable never drives more than one group.
 module abt_addr_split
   import abt_pkg::*;
   import abt_addr_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       in_valid,
-    output logic       in_ready,
-    input  pass_foot_t in_pass,
-    output logic       out_valid,
-    input  logic       out_ready,
-    output subpass_t   out_sub
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_valid,
+    output logic                        in_ready,
+    input  pass_foot_t                  in_pass,
+    output logic                        out_valid,
+    input  logic       [SPLIT_GROUPS:0] out_ready,
+    output subpass_t                    out_sub
 );
   typedef logic [TEXELS_PER_PASS-1:0] texel_mask_t;
 
-  pass_foot_t                                             pass_q;
-  logic                                                   pass_valid;
-  logic                                                   first_q;
-  texel_mask_t                                            remaining;
-  texel_mask_t                                            needs_line;
-  logic        [TEXELS_PER_PASS-1:0][TEXELS_PER_PASS-1:0] conflict;
-  logic        [TEXELS_PER_PASS-1:0][TEXELS_PER_PASS-1:0] conflict_next;
-  texel_mask_t                                            needs_line_next;
-  texel_mask_t                                            first_round;
-  texel_mask_t                                            candidate;
-  texel_mask_t                                            take;
-  logic                                                   last_take;
+  pass_foot_t                                                pass_q;
+  logic                                                      pass_valid;
+  logic                                                      first_q;
+  texel_mask_t                                               remaining;
+  texel_mask_t                                               needs_line;
+  logic        [   TEXELS_PER_PASS-1:0][TEXELS_PER_PASS-1:0] conflict;
+  logic        [   TEXELS_PER_PASS-1:0][TEXELS_PER_PASS-1:0] conflict_next;
+  texel_mask_t                                               needs_line_next;
+  texel_mask_t                                               first_round;
+  texel_mask_t                                               candidate;
+  texel_mask_t                                               take;
+  logic                                                      last_take;
+  logic        [      SPLIT_GROUPS-1:0]                      valid_copy;
+  logic        [$bits(pass_foot_t)-1:0]                      pass_bits;
 
   // Conflicts of an incoming pass, entry [j][k] for j < k
   always_comb begin
@@ -79,7 +83,7 @@ module abt_addr_split
     last_take = (remaining & ~take) == '0;
   end
 
-  assign in_ready = !pass_valid || (out_ready && last_take);
+  assign in_ready = !pass_valid || (out_ready[0] && last_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,16 +93,42 @@ module abt_addr_split
     end
   end
 
+  abt_reg_copies #(
+      .COPIES(SPLIT_GROUPS)
+  ) u_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (in_ready ? in_valid : pass_valid),
+      .copy (valid_copy)
+  );
+
+  // Pass register by groups; each group's enable repeats in_ready from its own copies
+  for (genvar group = 0; group < SPLIT_GROUPS; group++) begin : g_group
+    localparam int unsigned LOW = group * SPLIT_GROUP_W;
+    localparam int unsigned BITS = ($bits(
+        pass_foot_t
+    ) - LOW < SPLIT_GROUP_W) ? $bits(
+        pass_foot_t
+    ) - LOW : SPLIT_GROUP_W;
+
+    always_ff @(posedge clk) begin
+      if (!valid_copy[group] || (out_ready[1+group] && last_take)) begin
+        pass_bits[LOW+:BITS] <= in_pass[LOW+:BITS];
+      end
+    end
+  end
+
+  assign pass_q = pass_foot_t'(pass_bits);
+
   always_ff @(posedge clk) begin
     if (in_ready) begin
-      pass_q <= in_pass;
       conflict <= conflict_next;
       needs_line <= needs_line_next;
       first_q <= 1'b1;
       for (int k = 0; k < TEXELS_PER_PASS; k++) begin
         remaining[k] <= in_pass.texel[k].valid;
       end
-    end else if (out_ready) begin
+    end else if (out_ready[0]) begin
       first_q   <= 1'b0;
       remaining <= remaining & ~take;
     end
