@@ -1,30 +1,46 @@
 // Checker bound into abt_cube: handshake, order and face-output invariants
 module abt_cube_chk
   import abt_pkg::*;
-(
-    input logic       clk,
-    input logic       rst_n,
-    input logic       in_valid,
-    input logic       in_ready,
+#(
+    parameter int unsigned COPIES = 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    in_valid,
+    input logic                    in_ready,
     // Only the order fields of the input are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input quad_dsc_t  in_data,
+    input quad_dsc_t               in_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       out_valid,
-    input logic       out_ready,
-    input quad_face_t out_data,
-    input logic       entry_cube,
-    input logic       long_busy,
-    input logic       take_short,
-    input logic       take_direct,
-    input logic       entry_from_diff,
-    input logic       short_busy,
-    input logic       direct_exit,
-    input logic       short_exit,
-    input logic       long_exit
+    input logic                    out_valid,
+    input logic                    out_ready,
+    input quad_face_t              out_data,
+    input logic                    entry_cube,
+    input logic                    long_busy,
+    input logic                    take_short,
+    input logic                    take_direct,
+    input logic                    entry_from_diff,
+    input logic                    short_busy,
+    input logic                    direct_exit,
+    input logic                    short_exit,
+    input logic                    long_exit,
+    input logic       [COPIES-1:0] advance
 );
   localparam int unsigned DEPTH = 32;
   localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  // Every stage stalls together on its own copy of the registered ready
+  a_advance_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) advance == {COPIES{in_ready}});
+
+  a_stall_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_ready |=> $stable(
+      long_exit
+  ) && $stable(
+      short_exit
+  ) && $stable(
+      direct_exit
+  ));
 
   typedef struct packed {
     quad_id_t id;
@@ -160,7 +176,9 @@ module abt_cube_chk
   end
 endmodule
 
-bind abt_cube abt_cube_chk u_chk (
+bind abt_cube abt_cube_chk #(
+    .COPIES(COPIES)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(quad_in.valid),
@@ -177,5 +195,6 @@ bind abt_cube abt_cube_chk u_chk (
     .short_busy(short_valid != '0),
     .direct_exit(direct_valid),
     .short_exit(short_valid[DIFF_READY-1]),
-    .long_exit(stage_valid[LATENCY-1])
+    .long_exit(stage_valid[LATENCY-1]),
+    .advance(advance)
 );

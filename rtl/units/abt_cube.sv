@@ -3,8 +3,10 @@
 // derivatives the op asks for, while cube lanes get their face, face coordinates and
 // face-space derivatives. A cube quad takes the long path through the face units. Any
 // other quad leaves from stage 3 when no quad is in the long path, or from stage 1 when
-// it needs no differences and no quad is in a longer path, else it follows the long path. A skid buffer behind the stalling pipeline registers the output
-// handshake.
+// it needs no differences and no quad is in a longer path, else it follows the long path.
+// The pipeline stalls as a whole on the registered ready of the output skid buffer, copied
+// once per register block, stage or group of bits so that no copy drives more than a few
+// hundred flops.
 module abt_cube
   import abt_pkg::*;
 (
@@ -19,6 +21,20 @@ module abt_cube
   localparam int unsigned DELAY_DEPTH = 32;
   localparam int unsigned DELAY_PTR_W = $clog2(DELAY_DEPTH);
   localparam logic [FP32_W-1:0] FP32_ZERO = '0;
+
+  // Copies of the stall enable: the valid flags, the delay RAM, the differences, the band
+  // by stage and group of bits, the r derivatives by stage and each lane's face unit
+  // (its ENABLES)
+  localparam int unsigned FACE_ENABLES = 58;
+  localparam int unsigned COPY_GROUP_W = 256;
+  localparam int unsigned BAND_GROUPS = ($bits(quad_face_t) + COPY_GROUP_W - 1) / COPY_GROUP_W;
+  localparam int unsigned CONTROL_COPY = 0;
+  localparam int unsigned RAM_COPY = 1;
+  localparam int unsigned DIFF_COPY = 2;
+  localparam int unsigned BAND_COPY = DIFF_COPY + 6;
+  localparam int unsigned GRAD_COPY = BAND_COPY + 3 * BAND_GROUPS;
+  localparam int unsigned FACE_COPY = GRAD_COPY + 3;
+  localparam int unsigned COPIES = FACE_COPY + 4 * FACE_ENABLES;
 
   // Coarse differences of the direction, lane 1 minus lane 0 along x and lane 2 minus lane 0 along y
   typedef enum int unsigned {
@@ -49,8 +65,7 @@ module abt_cube
   quad_dsc_t                                             in_quad;
   quad_face_t                                            entry;
   logic                                                  entry_from_diff;
-  logic                                                  advance;
-  logic                                                  skid_ready;
+  logic       [     COPIES-1:0]                          advance;
   logic       [    LATENCY-1:0]                          stage_valid;
   logic       [ DIFF_READY-1:0]                          short_valid;
   logic                                                  entry_cube;
@@ -60,6 +75,7 @@ module abt_cube
   logic                                                  direct_valid;
   logic                                                  exit_valid;
   quad_face_t [ DIFF_READY-1:0]                          band;
+  quad_face_t                                            band_merged;
   logic       [DELAY_PTR_W-1:0]                          delay_write_ptr;
   quad_face_t                                            delay_out;
   logic       [ DIFF_READY-1:0]                          from_diff;
@@ -75,8 +91,7 @@ module abt_cube
   logic                                                  exit_cube;
 
   assign in_quad = quad_in.data;
-  assign advance = skid_ready;
-  assign quad_in.ready = advance;
+  assign quad_in.ready = advance[CONTROL_COPY];
 
   // NaN to +0.0 and denormal to zero of the same sign
   function automatic logic [FP32_W-1:0] clean(input logic [FP32_W-1:0] value);
@@ -153,7 +168,7 @@ module abt_cube
   for (genvar index = 0; index < DIFFS; index++) begin : g_diff
     abt_fp32_add u_sub (
         .clk(clk),
-        .enable(advance),
+        .enable(advance[DIFF_COPY+index]),
         .subtract(1'b1),
         .a(diff_a[index]),
         .b(diff_b[index]),
@@ -175,7 +190,7 @@ module abt_cube
       stage_valid  <= '0;
       short_valid  <= '0;
       direct_valid <= 1'b0;
-    end else if (advance) begin
+    end else if (advance[CONTROL_COPY]) begin
       stage_valid  <= {stage_valid[LATENCY-2:0], quad_in.valid && !take_short && !take_direct};
       direct_valid <= quad_in.valid && take_direct;
       short_valid  <= {short_valid[DIFF_READY-2:0], quad_in.valid && take_short};
@@ -183,28 +198,54 @@ module abt_cube
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      band[0] <= entry;
+    if (advance[GRAD_COPY]) begin
       from_diff[0] <= entry_from_diff;
       grad_r[0] <= entry_grad_r;
-      for (int stage = 1; stage < DIFF_READY; stage++) begin
+    end
+    for (int stage = 1; stage < DIFF_READY; stage++) begin
+      if (advance[GRAD_COPY+stage]) begin
         from_diff[stage] <= from_diff[stage-1];
         grad_r[stage] <= grad_r[stage-1];
       end
-      for (int stage = 1; stage < DIFF_READY; stage++) begin
-        band[stage] <= band[stage-1];
-      end
-      if (from_diff[DIFF_READY-2]) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          band[DIFF_READY-1].lane[lane].dsdx <= drop_nan(diff[DIFF_SX]);
-          band[DIFF_READY-1].lane[lane].dtdx <= drop_nan(diff[DIFF_TX]);
-          band[DIFF_READY-1].lane[lane].dsdy <= drop_nan(diff[DIFF_SY]);
-          band[DIFF_READY-1].lane[lane].dtdy <= drop_nan(diff[DIFF_TY]);
-        end
-      end
+    end
+    if (advance[GRAD_COPY+DIFF_READY-1]) begin
       s3_diff_rx <= drop_nan(diff[DIFF_RX]);
       s3_diff_ry <= drop_nan(diff[DIFF_RY]);
     end
+  end
+
+  always_comb begin
+    band_merged = band[DIFF_READY-2];
+    if (from_diff[DIFF_READY-2]) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        band_merged.lane[lane].dsdx = drop_nan(diff[DIFF_SX]);
+        band_merged.lane[lane].dtdx = drop_nan(diff[DIFF_TX]);
+        band_merged.lane[lane].dsdy = drop_nan(diff[DIFF_SY]);
+        band_merged.lane[lane].dtdy = drop_nan(diff[DIFF_TY]);
+      end
+    end
+  end
+
+  for (genvar stage = 0; stage < DIFF_READY; stage++) begin : g_band
+    quad_face_t band_in;
+
+    if (stage == 0) begin : g_entry
+      assign band_in = entry;
+    end else if (stage == DIFF_READY - 1) begin : g_merged
+      assign band_in = band_merged;
+    end else begin : g_shift
+      assign band_in = band[stage-1];
+    end
+
+    abt_stage_reg #(
+        .payload_t(quad_face_t),
+        .GROUP_W  (COPY_GROUP_W)
+    ) u_band (
+        .clk   (clk),
+        .enable(advance[BAND_COPY+stage*BAND_GROUPS+:BAND_GROUPS]),
+        .d     (band_in),
+        .q     (band[stage])
+    );
   end
 
   // The band waits for the cube lanes in a RAM from stage 3 to the exit. A read issued
@@ -213,7 +254,7 @@ module abt_cube
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       delay_write_ptr <= '0;
-    end else if (advance) begin
+    end else if (advance[CONTROL_COPY]) begin
       delay_write_ptr <= delay_write_ptr + 1'b1;
     end
   end
@@ -223,10 +264,10 @@ module abt_cube
       .WIDTH($bits(quad_face_t))
   ) u_delay (
       .clk  (clk),
-      .read (advance),
+      .read (advance[RAM_COPY]),
       .raddr(delay_write_ptr - DELAY_PTR_W'(DELAY_STAGES - 1)),
       .rdata(delay_out),
-      .write(advance),
+      .write(advance[RAM_COPY]),
       .waddr(delay_write_ptr),
       .wdata(band[DIFF_READY-1])
   );
@@ -257,7 +298,7 @@ module abt_cube
 
     abt_cube_face u_face (
         .clk(clk),
-        .enable(advance),
+        .enable(advance[FACE_COPY+lane*FACE_ENABLES+:FACE_ENABLES]),
         .direction(direction),
         .deriv_x(deriv_x),
         .deriv_y(deriv_y),
@@ -295,13 +336,14 @@ module abt_cube
     end
   end
 
-  abt_skid #(
-      .payload_t(quad_face_t)
+  abt_skid_wide #(
+      .payload_t(quad_face_t),
+      .READY_COPIES(COPIES)
   ) u_skid (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(exit_valid),
-      .in_ready(skid_ready),
+      .in_ready(advance),
       .in_data(exit_quad),
       .out_valid(quad_out.valid),
       .out_ready(quad_out.ready),

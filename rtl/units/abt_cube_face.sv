@@ -5,30 +5,43 @@
 // enters at stage 0 and its two derivative vectors at stage 3.
 module abt_cube_face
   import abt_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          enable,
-    input  logic [       2:0][FP32_W-1:0] direction,
-    input  logic [       2:0][FP32_W-1:0] deriv_x,
-    input  logic [       2:0][FP32_W-1:0] deriv_y,
-    output logic [FP32_W-1:0]             s,
-    output logic [FP32_W-1:0]             t,
-    output logic [FP32_W-1:0]             dsdx,
-    output logic [FP32_W-1:0]             dtdx,
-    output logic [FP32_W-1:0]             dsdy,
-    output logic [FP32_W-1:0]             dtdy,
-    output logic [       2:0]             face
+#(
+    localparam int unsigned RECIP_READY = 11,
+    localparam int unsigned RATIO_READY = 13,
+    localparam int unsigned COORD_READY = 16,
+    localparam int unsigned PRODUCT_READY = 15,
+    localparam int unsigned NUMERATOR_READY = 18,
+    localparam int unsigned DONE = 20,
+    localparam int unsigned DERIV_IN = 3,
+    localparam int unsigned TERMS = 4,
+    localparam int unsigned RECIP_ENABLES = 6,
+    // Enable copies: stage 1, the reciprocal, the delay lines by stage, the derivative delay
+    // lines by stage, the ratios, the coordinate sums, three units per term and the exit
+    localparam int unsigned RECIP_ENABLE = 1,
+    localparam int unsigned DELAY_ENABLE = RECIP_ENABLE + RECIP_ENABLES,
+    localparam int unsigned DERIV_ENABLE = DELAY_ENABLE + DONE,
+    localparam int unsigned RATIO_ENABLE = DERIV_ENABLE + PRODUCT_READY - DERIV_IN,
+    localparam int unsigned SUM_ENABLE = RATIO_ENABLE + 3,
+    localparam int unsigned TERM_ENABLE = SUM_ENABLE + 3,
+    localparam int unsigned EXIT_ENABLE = TERM_ENABLE + 3 * TERMS,
+    localparam int unsigned ENABLES = EXIT_ENABLE + 1
+) (
+    input  logic                           clk,
+    input  logic [ENABLES-1:0]             enable,
+    input  logic [        2:0][FP32_W-1:0] direction,
+    input  logic [        2:0][FP32_W-1:0] deriv_x,
+    input  logic [        2:0][FP32_W-1:0] deriv_y,
+    output logic [ FP32_W-1:0]             s,
+    output logic [ FP32_W-1:0]             t,
+    output logic [ FP32_W-1:0]             dsdx,
+    output logic [ FP32_W-1:0]             dtdx,
+    output logic [ FP32_W-1:0]             dsdy,
+    output logic [ FP32_W-1:0]             dtdy,
+    output logic [        2:0]             face
 );
   localparam logic [FP32_W-1:0] FP32_ZERO = '0;
   localparam logic [FP32_W-1:0] FP32_HALF = 32'h3F00_0000;
   localparam logic [FP32_W-1:0] FP32_ONE = 32'h3F80_0000;
-  localparam int unsigned RECIP_READY = 11;
-  localparam int unsigned RATIO_READY = 13;
-  localparam int unsigned COORD_READY = 16;
-  localparam int unsigned PRODUCT_READY = 15;
-  localparam int unsigned NUMERATOR_READY = 18;
-  localparam int unsigned DONE = 20;
-  localparam int unsigned DERIV_IN = 3;
 
   typedef enum logic [1:0] {
     AXIS_X = 2'd0,
@@ -154,7 +167,7 @@ module abt_cube_face
   select_t              s1_select;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[0]) begin
       s1_sc <= pick(point, select.sc_axis, select.sc_negate);
       s1_tc <= pick(point, select.tc_axis, select.tc_negate);
       s1_magnitude <= pick(point, select.ma_axis, select.ma_negate);
@@ -167,7 +180,7 @@ module abt_cube_face
 
   abt_cube_recip u_recip (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[RECIP_ENABLE+:RECIP_ENABLES]),
       .value(s1_magnitude),
       .recip(recip)
   );
@@ -180,23 +193,31 @@ module abt_cube_face
   logic        [FP32_W-1:0] recip_delay [NUMERATOR_READY-RECIP_READY];
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[DELAY_ENABLE]) begin
       sc_delay[0] <= s1_sc;
       tc_delay[0] <= s1_tc;
       select_delay[0] <= s1_select;
       flags_delay[0] <= flags;
       recip_delay[0] <= recip;
-      for (int stage = 1; stage < RECIP_READY - 1; stage++) begin
+    end
+    for (int stage = 1; stage < RECIP_READY - 1; stage++) begin
+      if (enable[DELAY_ENABLE+stage]) begin
         sc_delay[stage] <= sc_delay[stage-1];
         tc_delay[stage] <= tc_delay[stage-1];
       end
-      for (int stage = 1; stage < DERIV_IN - 1; stage++) begin
+    end
+    for (int stage = 1; stage < DERIV_IN - 1; stage++) begin
+      if (enable[DELAY_ENABLE+stage]) begin
         select_delay[stage] <= select_delay[stage-1];
       end
-      for (int stage = 1; stage < DONE; stage++) begin
+    end
+    for (int stage = 1; stage < DONE; stage++) begin
+      if (enable[DELAY_ENABLE+stage]) begin
         flags_delay[stage] <= flags_delay[stage-1];
       end
-      for (int stage = 1; stage < NUMERATOR_READY - RECIP_READY; stage++) begin
+    end
+    for (int stage = 1; stage < NUMERATOR_READY - RECIP_READY; stage++) begin
+      if (enable[DELAY_ENABLE+stage]) begin
         recip_delay[stage] <= recip_delay[stage-1];
       end
     end
@@ -209,7 +230,6 @@ module abt_cube_face
     TERM_SY = 2,
     TERM_TY = 3
   } term_e;
-  localparam int unsigned TERMS = 4;
 
   select_t                         deriv_select;
   logic    [TERMS-1:0][FP32_W-1:0] term_dsc;
@@ -229,13 +249,17 @@ module abt_cube_face
   end
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[DERIV_ENABLE]) begin
       dsc_delay[0] <= term_dsc;
       dm_delay[0]  <= term_dm;
-      for (int stage = 1; stage < PRODUCT_READY - DERIV_IN; stage++) begin
+    end
+    for (int stage = 1; stage < PRODUCT_READY - DERIV_IN; stage++) begin
+      if (enable[DERIV_ENABLE+stage]) begin
         dsc_delay[stage] <= dsc_delay[stage-1];
       end
-      for (int stage = 1; stage < RATIO_READY - DERIV_IN; stage++) begin
+    end
+    for (int stage = 1; stage < RATIO_READY - DERIV_IN; stage++) begin
+      if (enable[DERIV_ENABLE+stage]) begin
         dm_delay[stage] <= dm_delay[stage-1];
       end
     end
@@ -249,7 +273,7 @@ module abt_cube_face
 
   abt_fp32_mul u_ratio_s (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[RATIO_ENABLE]),
       .a(sc_delay[RECIP_READY-2]),
       .b(recip),
       .product(ratio_s)
@@ -257,14 +281,14 @@ module abt_cube_face
 
   abt_fp32_mul u_ratio_t (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[RATIO_ENABLE+1]),
       .a(tc_delay[RECIP_READY-2]),
       .b(recip),
       .product(ratio_t)
   );
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[RATIO_ENABLE+2]) begin
       s13_ratio_s <= ratio_s;
       s13_ratio_t <= ratio_t;
     end
@@ -278,7 +302,7 @@ module abt_cube_face
 
   abt_fp32_add u_sum_s (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[SUM_ENABLE]),
       .subtract(1'b0),
       .a(s13_ratio_s),
       .b(FP32_ONE),
@@ -287,7 +311,7 @@ module abt_cube_face
 
   abt_fp32_add u_sum_t (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[SUM_ENABLE+1]),
       .subtract(1'b0),
       .a(s13_ratio_t),
       .b(FP32_ONE),
@@ -295,7 +319,7 @@ module abt_cube_face
   );
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[SUM_ENABLE+2]) begin
       coord_s_delay[0] <= halve(sum_s);
       coord_t_delay[0] <= halve(sum_t);
       for (int stage = 1; stage < DONE - COORD_READY + 1; stage++) begin
@@ -324,7 +348,7 @@ module abt_cube_face
   for (genvar term = 0; term < TERMS; term++) begin : g_term
     abt_fp32_mul u_product (
         .clk(clk),
-        .enable(enable),
+        .enable(enable[TERM_ENABLE+3*term]),
         .a(term_ratio[term]),
         .b(dm_delay[RATIO_READY-DERIV_IN-1][term/2]),
         .product(term_product[term])
@@ -332,7 +356,7 @@ module abt_cube_face
 
     abt_fp32_add u_numerator (
         .clk(clk),
-        .enable(enable),
+        .enable(enable[TERM_ENABLE+3*term+1]),
         .subtract(1'b1),
         .a(dsc_delay[PRODUCT_READY-DERIV_IN-1][term]),
         .b(s15_product[term]),
@@ -341,7 +365,7 @@ module abt_cube_face
 
     abt_fp32_mul u_scale (
         .clk(clk),
-        .enable(enable),
+        .enable(enable[TERM_ENABLE+3*term+2]),
         .a(recip_delay[NUMERATOR_READY-RECIP_READY-1]),
         .b(s18_numerator[term]),
         .product(term_deriv[term])
@@ -357,7 +381,7 @@ module abt_cube_face
   end
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[EXIT_ENABLE]) begin
       s15_product <= term_product;
       s18_numerator <= term_numerator;
       dsdx <= lane_deriv[TERM_SX];

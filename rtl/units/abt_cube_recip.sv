@@ -5,14 +5,16 @@
 module abt_cube_recip
   import abt_pkg::*;
   import abt_cube_tables_pkg::*;
-(
-    input  logic              clk,
-    input  logic              enable,
+#(
+    localparam int unsigned ENABLES = 6
+) (
+    input  logic               clk,
+    input  logic [ENABLES-1:0] enable,
     // The sign is not read: the input is a magnitude
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [FP32_W-1:0] value,
+    input  logic [ FP32_W-1:0] value,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [FP32_W-1:0] recip
+    output logic [ FP32_W-1:0] recip
 );
   localparam int unsigned EXP_W = 8;
   localparam int unsigned EXP_BIAS = 127;
@@ -68,7 +70,7 @@ module abt_cube_recip
 
   abt_fp32_mul u_product0 (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[0]),
       .a(mantissa),
       .b(seed),
       .product(product0)
@@ -76,7 +78,7 @@ module abt_cube_recip
 
   abt_fp32_mul u_step1 (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[1]),
       .a(seed_delay[SEED_DELAY-1]),
       .b(factor0_q),
       .product(step1)
@@ -95,7 +97,7 @@ module abt_cube_recip
 
   abt_fp32_mul u_product1 (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[2]),
       .a(x_delay[X_DELAY-1]),
       .b(step1_q),
       .product(product1)
@@ -103,14 +105,14 @@ module abt_cube_recip
 
   abt_fp32_mul u_step2 (
       .clk(clk),
-      .enable(enable),
+      .enable(enable[3]),
       .a(step_delay[STEP_DELAY-1]),
       .b(factor1_q),
       .product(step2)
   );
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[4]) begin
       x_delay[0] <= mantissa;
       seed_delay[0] <= seed;
       exp_delay[0] <= value[30:23];
@@ -125,6 +127,8 @@ module abt_cube_recip
         exp_delay[stage] <= exp_delay[stage-1];
         usable_delay[stage] <= usable_delay[stage-1];
       end
+    end
+    if (enable[5]) begin
       product0_q <= product0[FP32_W-2:0];
       factor0_q <= two_minus(product0_q);
       step1_q <= step1;
