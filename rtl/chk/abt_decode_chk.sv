@@ -1,16 +1,19 @@
 // Assertions for format decode
 module abt_decode_chk
   import abt_pkg::*;
-(
-    input logic        clk,
-    input logic        rst_n,
-    input logic        in_valid,
-    input logic        in_ready,
-    input logic        out_valid,
-    input logic        out_ready,
-    input pass_texel_t out_data,
-    input logic        held_valid,
-    input logic        picked_valid
+#(
+    parameter int unsigned COPIES = 1
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     in_valid,
+    input logic                     in_ready,
+    input logic                     out_valid,
+    input logic                     out_ready,
+    input pass_texel_t              out_data,
+    input logic                     held_valid,
+    input logic                     picked_valid,
+    input logic        [COPIES-1:0] advance
 );
 
   // Output holds while stalled
@@ -20,23 +23,31 @@ module abt_decode_chk
       out_data
   )));
 
-  // Input is taken whenever the output can move
-  a_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (!out_valid || out_ready) |-> in_ready);
+  // The pipeline stalls only behind a stalled output, and every register on the same cycle
+  a_in_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_ready |-> out_valid);
+  a_in_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      in_ready
+  ) |-> $past(
+      out_valid && !out_ready
+  ));
+  a_advance_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) advance == {COPIES{in_ready}});
 
   // Nothing is lost between the registers
   a_pass_through :
   assert property (@(posedge clk) disable iff (!rst_n) (in_valid && in_ready) |=> held_valid);
   a_held_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (held_valid && (!out_valid || out_ready)) |=> picked_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (held_valid && in_ready) |=> picked_valid);
   a_picked_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (picked_valid && (!out_valid || out_ready)) |=> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (picked_valid && in_ready) |=> out_valid);
 
 endmodule
 
-bind abt_decode abt_decode_chk u_chk (
+bind abt_decode abt_decode_chk #(
+    .COPIES(COPIES)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(pass_in.valid),
@@ -45,5 +56,6 @@ bind abt_decode abt_decode_chk u_chk (
     .out_ready(pass_out.ready),
     .out_data(pass_out.data),
     .held_valid(held_valid),
-    .picked_valid(picked_valid)
+    .picked_valid(picked_valid),
+    .advance(advance)
 );

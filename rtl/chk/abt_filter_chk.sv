@@ -2,10 +2,13 @@
 module abt_filter_chk
   import abt_pkg::*;
   import abt_filter_pkg::*;
-(
+#(
+    parameter int unsigned COPIES = 1
+) (
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        in_ready,
+    input logic    [         COPIES-1:0]               advance,
     input logic    [TEXELS_PER_PASS-1:0][FOLDED_W-1:0] fold,
     input logic    [TEXELS_PER_PASS-1:0]               fold_footprint,
     input logic                                        out_valid,
@@ -63,11 +66,17 @@ module abt_filter_chk
       out_data
   )));
 
-  // Passes flow whenever the result can move
-  a_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (!out_valid || out_ready) |-> in_ready);
+  // The pipeline stalls only behind a stalled result, and every stage on the same cycle
   a_in_stall :
-  assert property (@(posedge clk) disable iff (!rst_n) (out_valid && !out_ready) |-> !in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !in_ready |-> out_valid);
+  a_in_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      in_ready
+  ) |-> $past(
+      out_valid && !out_ready
+  ));
+  a_advance_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) advance == {COPIES{in_ready}});
 
   // Zero data for errors and for lanes outside the mask
   a_error_zero :
@@ -100,10 +109,13 @@ module abt_filter_chk
 
 endmodule
 
-bind abt_filter abt_filter_chk u_chk (
+bind abt_filter abt_filter_chk #(
+    .COPIES(COPIES)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .in_ready(pass_in.ready),
+    .advance(advance),
     .fold(fold),
     .fold_footprint(fold_footprint),
     .out_valid(result_out.valid),

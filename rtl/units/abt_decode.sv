@@ -1,8 +1,9 @@
 // Format decode. Each of the 16 texels of a pass picks its bits out of the bank
 // row that DAT delivered for it, and BC blocks are expanded to 8-bit RGBA on the
 // way, so the second stage only converts texel words to the exact channel terms
-// of the filter. The pass is registered on entry, after selection and on exit,
-// and the registers move together.
+// of the filter. The pass is registered on entry, after selection and in the
+// output skid buffer, and the registers move together on the buffer's registered
+// ready, copied once per group of bits.
 module abt_decode
   import abt_pkg::*;
   import abt_filter_pkg::*;
@@ -33,41 +34,69 @@ module abt_decode
     texel_words_t                     word;
   } selected_t;
 
-  pass_raw_t   held;
-  logic        held_valid;
-  selected_t   selected;
-  selected_t   picked;
-  logic        picked_valid;
-  logic        advance;
-  pass_texel_t decoded;
+  // Copies of the stall enable: the valid flags, then the groups of each register
+  localparam int unsigned COPY_GROUP_W = 256;
+  localparam int unsigned HELD_GROUPS = ($bits(pass_raw_t) + COPY_GROUP_W - 1) / COPY_GROUP_W;
+  localparam int unsigned PICKED_GROUPS = ($bits(selected_t) + COPY_GROUP_W - 1) / COPY_GROUP_W;
+  localparam int unsigned CONTROL_COPY = 0;
+  localparam int unsigned HELD_COPY = CONTROL_COPY + 1;
+  localparam int unsigned PICKED_COPY = HELD_COPY + HELD_GROUPS;
+  localparam int unsigned COPIES = PICKED_COPY + PICKED_GROUPS;
+
+  pass_raw_t                held;
+  logic                     held_valid;
+  selected_t                selected;
+  selected_t                picked;
+  logic                     picked_valid;
+  logic        [COPIES-1:0] advance;
+  pass_texel_t              decoded;
 
   // Pipeline control
-  assign advance = !pass_out.valid || pass_out.ready;
-  assign pass_in.ready = advance;
+  assign pass_in.ready = advance[CONTROL_COPY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_valid <= 1'b0;
+      held_valid   <= 1'b0;
       picked_valid <= 1'b0;
-      pass_out.valid <= 1'b0;
-    end else if (advance) begin
-      held_valid <= pass_in.valid;
+    end else if (advance[CONTROL_COPY]) begin
+      held_valid   <= pass_in.valid;
       picked_valid <= held_valid;
-      pass_out.valid <= picked_valid;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && pass_in.valid) begin
-      held <= pass_in.data;
-    end
-    if (advance && held_valid) begin
-      picked <= selected;
-    end
-    if (advance && picked_valid) begin
-      pass_out.data <= decoded;
-    end
-  end
+  abt_stage_reg #(
+      .payload_t(pass_raw_t),
+      .GROUP_W  (COPY_GROUP_W)
+  ) u_held (
+      .clk   (clk),
+      .enable(advance[HELD_COPY+:HELD_GROUPS] & {HELD_GROUPS{pass_in.valid}}),
+      .d     (pass_in.data),
+      .q     (held)
+  );
+
+  abt_stage_reg #(
+      .payload_t(selected_t),
+      .GROUP_W  (COPY_GROUP_W)
+  ) u_picked (
+      .clk   (clk),
+      .enable(advance[PICKED_COPY+:PICKED_GROUPS] & {PICKED_GROUPS{held_valid}}),
+      .d     (selected),
+      .q     (picked)
+  );
+
+  abt_skid_wide #(
+      .payload_t(pass_texel_t),
+      .READY_COPIES(COPIES)
+  ) u_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(picked_valid),
+      .in_ready(advance),
+      .in_data(decoded),
+      .out_valid(pass_out.valid),
+      .out_ready(pass_out.ready),
+      .out_data(pass_out.data)
+  );
 
   function automatic logic is_bc(input format_e format);
     return format inside {FMT_BC1, FMT_BC2, FMT_BC3, FMT_BC4, FMT_BC5};

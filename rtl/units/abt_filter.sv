@@ -4,7 +4,8 @@
 // are summed without loss over the passes of the quad, and on the last pass the
 // sum is divided by 3 N D with one table constant and rounded once to FP16.
 // The result goes to result return, and the quad's descriptor and sampler
-// entries are unpinned.
+// entries are unpinned. The pipeline stalls as a whole on the registered ready of
+// the output skid buffer, copied once per register block or group of bits.
 module abt_filter
   import abt_pkg::*;
   import abt_filter_pkg::*;
@@ -32,6 +33,28 @@ module abt_filter
   localparam int unsigned END_STAGES = 4;
 
   typedef texel_term_t [CHANNELS-1:0] rgba_term_t;
+  typedef rgba_term_t [TEXELS_PER_PASS-1:0] pass_terms_t;
+
+  // Copies of the stall enable, each for a few hundred flops at most: the valid flags,
+  // groups of the input pass, the pass fields of each stage, two blocks and groups of
+  // terms at the weight stages, and the tap, sum, round and end registers
+  localparam int unsigned COPY_GROUP_W = 256;
+  localparam int unsigned HELD_GROUPS = ($bits(pass_texel_t) + COPY_GROUP_W - 1) / COPY_GROUP_W;
+  localparam int unsigned TERM_GROUPS = ($bits(pass_terms_t) + COPY_GROUP_W - 1) / COPY_GROUP_W;
+  localparam int unsigned TAPS = TEXELS_PER_PASS + LANES;
+  localparam int unsigned SUMS = LANES * CHANNELS;
+  localparam int unsigned CONTROL_COPY = 0;
+  localparam int unsigned HELD_COPY = CONTROL_COPY + 1;
+  localparam int unsigned META_COPY = HELD_COPY + HELD_GROUPS;
+  localparam int unsigned FOLD_COPY = META_COPY + STAGES;
+  localparam int unsigned FOLD_TERM_COPY = FOLD_COPY + 2;
+  localparam int unsigned WEIGHT_COPY = FOLD_TERM_COPY + TERM_GROUPS;
+  localparam int unsigned WEIGHT_TERM_COPY = WEIGHT_COPY + 2;
+  localparam int unsigned TAP_COPY = WEIGHT_TERM_COPY + TERM_GROUPS;
+  localparam int unsigned SUM_COPY = TAP_COPY + TAPS * TAP_ENABLES;
+  localparam int unsigned ROUND_COPY = SUM_COPY + SUMS * SUM_ENABLES;
+  localparam int unsigned END_COPY = ROUND_COPY + SUMS * ROUND_ENABLES;
+  localparam int unsigned COPIES = END_COPY + END_STAGES;
   typedef special_t [LANES-1:0][CHANNELS-1:0] quad_special_t;
 
   typedef struct packed {
@@ -57,7 +80,16 @@ module abt_filter
     logic [DSC_ENTRY_W-1:0]               samp_entry;
   } quad_meta_t;
 
-  logic advance;
+  // Result with the entries it unpins, held in the output skid buffer
+  typedef struct packed {
+    result_t                result;
+    logic                   border_bad;
+    logic                   data_error;
+    logic [DSC_ENTRY_W-1:0] desc_entry;
+    logic [DSC_ENTRY_W-1:0] samp_entry;
+  } exit_t;
+
+  logic [COPIES-1:0] advance;
 
   pass_texel_t held;
   logic held_valid;
@@ -80,7 +112,7 @@ module abt_filter
   logic [TEXELS_PER_PASS-1:0] fold_footprint;
   logic [TEXELS_PER_PASS-1:0] fold_border;
   logic [LANES-1:0][LEVEL_WEIGHT_W-1:0] fold_level;
-  rgba_term_t [TEXELS_PER_PASS-1:0] fold_term;
+  pass_terms_t fold_term;
   rgba_term_t fold_border_term;
 
   // Weights and flags
@@ -90,7 +122,7 @@ module abt_filter
 
   logic [TEXELS_PER_PASS-1:0][WEIGHT_W-1:0] weight;
   logic [LANES-1:0][WEIGHT_W-1:0] border_weight;
-  rgba_term_t [TEXELS_PER_PASS-1:0] weight_term;
+  pass_terms_t weight_term;
   rgba_term_t weight_border_term;
   quad_special_t special[STAGE_WEIGHT:STAGE_PRODUCT];
   logic merge;
@@ -125,37 +157,47 @@ module abt_filter
   quad_meta_t end_meta[END_STAGES];
 
   result_t result_next;
+  exit_t exit_next;
+  exit_t exit_out;
   logic out_border_bad;
   logic out_data_error;
   logic [DSC_ENTRY_W-1:0] out_desc_entry;
   logic [DSC_ENTRY_W-1:0] out_samp_entry;
 
   // Pipeline control; every stage moves together
-  assign advance = !result_out.valid || result_out.ready;
-  assign pass_in.ready = advance;
+  assign pass_in.ready = advance[CONTROL_COPY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid  <= 1'b0;
       stage_valid <= '0;
-    end else if (advance) begin
+    end else if (advance[CONTROL_COPY]) begin
       held_valid  <= pass_in.valid;
       stage_valid <= {stage_valid[STAGES-2:0], held_valid};
     end
   end
 
+  abt_stage_reg #(
+      .payload_t(pass_texel_t),
+      .GROUP_W  (COPY_GROUP_W)
+  ) u_held (
+      .clk   (clk),
+      .enable(advance[HELD_COPY+:HELD_GROUPS] & {HELD_GROUPS{pass_in.valid}}),
+      .d     (pass_in.data),
+      .q     (held)
+  );
+
   always_ff @(posedge clk) begin
-    if (advance) begin
-      if (pass_in.valid) begin
-        held <= pass_in.data;
-      end
+    if (advance[META_COPY]) begin
       stage_meta[0].mark <= held.mark;
       stage_meta[0].info <= held.info;
       stage_meta[0].xlate_fault <= held.xlate_fault;
       stage_meta[0].fault_va <= held.fault_va;
       stage_meta[0].border_bad <= border_bad;
       stage_meta[0].data_error <= (held.info.status == STATUS_DATA_ERROR);
-      for (int stage = 1; stage < STAGES; stage++) begin
+    end
+    for (int stage = 1; stage < STAGES; stage++) begin
+      if (advance[META_COPY+stage]) begin
         stage_meta[stage] <= stage_meta[stage-1];
       end
     end
@@ -168,7 +210,7 @@ module abt_filter
       .WIDTH(65)
   ) u_border_ram (
       .clk  (clk),
-      .read (advance && pass_in.valid),
+      .read (advance[CONTROL_COPY] && pass_in.valid),
       .raddr(pass_in.data.info.samp_entry),
       .rdata(border_word),
       .write(side.border_valid),
@@ -243,17 +285,28 @@ module abt_filter
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[FOLD_COPY]) begin
       fold <= fold_next;
       fold_footprint <= footprint_next;
-      fold_level <= level_next;
-      fold_term <= held.color;
-      fold_border_term <= border_term;
       for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
         fold_border[texel] <= held.texel[texel].border;
       end
     end
+    if (advance[FOLD_COPY+1]) begin
+      fold_level <= level_next;
+      fold_border_term <= border_term;
+    end
   end
+
+  abt_stage_reg #(
+      .payload_t(pass_terms_t),
+      .GROUP_W  (COPY_GROUP_W)
+  ) u_fold_term (
+      .clk   (clk),
+      .enable(advance[FOLD_TERM_COPY+:TERM_GROUPS]),
+      .d     (held.color),
+      .q     (fold_term)
+  );
 
   // Weights; border taps are weighed together against the one border colour
   always_comb begin
@@ -309,10 +362,11 @@ module abt_filter
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[WEIGHT_COPY]) begin
       weight <= weight_next;
+    end
+    if (advance[WEIGHT_COPY+1]) begin
       border_weight <= border_weight_next;
-      weight_term <= fold_term;
       weight_border_term <= fold_border_term;
       special[STAGE_WEIGHT] <= special_next;
       for (int stage = STAGE_WEIGHT + 1; stage <= STAGE_PRODUCT; stage++) begin
@@ -320,6 +374,16 @@ module abt_filter
       end
     end
   end
+
+  abt_stage_reg #(
+      .payload_t(pass_terms_t),
+      .GROUP_W  (COPY_GROUP_W)
+  ) u_weight_term (
+      .clk   (clk),
+      .enable(advance[WEIGHT_TERM_COPY+:TERM_GROUPS]),
+      .d     (fold_term),
+      .q     (weight_term)
+  );
 
   // Channel denominators of the format
   function automatic logic [DENOM_SEL_W-1:0] denom_select(input format_e format, input logic srgb,
@@ -344,7 +408,7 @@ module abt_filter
   for (genvar texel = 0; texel < TEXELS_PER_PASS; texel++) begin : g_tap
     abt_filter_tap u_tap (
         .clk        (clk),
-        .enable     (advance),
+        .enable     (advance[TAP_COPY+texel*TAP_ENABLES+:TAP_ENABLES]),
         .weight     (weight[texel]),
         .term       (weight_term[texel]),
         .merge      (merge),
@@ -356,7 +420,7 @@ module abt_filter
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     abt_filter_tap u_border_tap (
         .clk        (clk),
-        .enable     (advance),
+        .enable     (advance[TAP_COPY+(TEXELS_PER_PASS+lane)*TAP_ENABLES+:TAP_ENABLES]),
         .weight     (border_weight[lane]),
         .term       (weight_border_term),
         .merge      (1'b0),
@@ -379,7 +443,7 @@ module abt_filter
       ) u_sum (
           .clk          (clk),
           .rst_n        (rst_n),
-          .enable       (advance),
+          .enable       (advance[SUM_COPY+(lane*CHANNELS+channel)*SUM_ENABLES+:SUM_ENABLES]),
           .valid        (stage_valid[STAGE_PRODUCT]),
           .product      (terms),
           .special      (special[STAGE_PRODUCT][lane][channel]),
@@ -390,7 +454,7 @@ module abt_filter
 
       abt_filter_round u_round (
           .clk    (clk),
-          .enable (advance),
+          .enable (advance[ROUND_COPY+(lane*CHANNELS+channel)*ROUND_ENABLES+:ROUND_ENABLES]),
           .total  (total[lane][channel]),
           .special(total_special[lane][channel]),
           .probes (end_meta[0].probes[lane]),
@@ -449,7 +513,7 @@ module abt_filter
       acc_border_bad <= 1'b0;
       acc_data_error <= 1'b0;
       acc_xlate <= 1'b0;
-    end else if (advance && stage_valid[STAGE_PASS_SUM]) begin
+    end else if (advance[CONTROL_COPY] && stage_valid[STAGE_PASS_SUM]) begin
       if (stage_meta[STAGE_PASS_SUM].mark.last_pass) begin
         acc_has <= '0;
         acc_status <= STATUS_OK;
@@ -467,7 +531,7 @@ module abt_filter
   end
 
   always_ff @(posedge clk) begin
-    if (advance && stage_valid[STAGE_PASS_SUM]) begin
+    if (advance[CONTROL_COPY] && stage_valid[STAGE_PASS_SUM]) begin
       acc_probes   <= probes_next;
       acc_fault_va <= fault_va_next;
     end
@@ -477,7 +541,7 @@ module abt_filter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       end_valid <= '0;
-    end else if (advance) begin
+    end else if (advance[CONTROL_COPY]) begin
       end_valid <= {
         end_valid[END_STAGES-2:0],
         stage_valid[STAGE_PASS_SUM] && stage_meta[STAGE_PASS_SUM].mark.last_pass
@@ -486,7 +550,7 @@ module abt_filter
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance[END_COPY]) begin
       if (stage_valid[STAGE_PASS_SUM] && stage_meta[STAGE_PASS_SUM].mark.last_pass) begin
         end_meta[0].id <= stage_meta[STAGE_PASS_SUM].info.id;
         end_meta[0].status <= status_next;
@@ -503,7 +567,9 @@ module abt_filter
                                                      stage_meta[STAGE_PASS_SUM].info.srgb, channel);
         end
       end
-      for (int stage = 1; stage < END_STAGES; stage++) begin
+    end
+    for (int stage = 1; stage < END_STAGES; stage++) begin
+      if (advance[END_COPY+stage]) begin
         end_meta[stage] <= end_meta[stage-1];
       end
     end
@@ -524,28 +590,45 @@ module abt_filter
     end
   end
 
+  assign exit_next = '{
+          result: result_next,
+          border_bad: end_meta[END_STAGES-1].border_bad,
+          data_error: end_meta[END_STAGES-1].data_error,
+          desc_entry: end_meta[END_STAGES-1].desc_entry,
+          samp_entry: end_meta[END_STAGES-1].samp_entry
+      };
+
+  abt_skid_wide #(
+      .payload_t(exit_t),
+      .READY_COPIES(COPIES)
+  ) u_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(end_valid[END_STAGES-1]),
+      .in_ready(advance),
+      .in_data(exit_next),
+      .out_valid(result_out.valid),
+      .out_ready(result_out.ready),
+      .out_data(exit_out)
+  );
+
+  assign result_out.data = exit_out.result;
+  assign out_border_bad  = exit_out.border_bad;
+  assign out_data_error  = exit_out.data_error;
+  assign out_desc_entry  = exit_out.desc_entry;
+  assign out_samp_entry  = exit_out.samp_entry;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      result_out.valid <= 1'b0;
       side.unpin_valid <= 1'b0;
       side.border_error_valid <= 1'b0;
     end else begin
-      if (advance) begin
-        result_out.valid <= end_valid[END_STAGES-1];
-      end
       side.unpin_valid <= result_out.valid && result_out.ready;
       side.border_error_valid <= result_out.valid && result_out.ready && out_border_bad;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && end_valid[END_STAGES-1]) begin
-      result_out.data <= result_next;
-      out_border_bad  <= end_meta[END_STAGES-1].border_bad;
-      out_data_error  <= end_meta[END_STAGES-1].data_error;
-      out_desc_entry  <= end_meta[END_STAGES-1].desc_entry;
-      out_samp_entry  <= end_meta[END_STAGES-1].samp_entry;
-    end
     // A border fault is recorded only when it decided the status and no other data error did
     if (result_out.valid && result_out.ready) begin
       side.unpin_desc_entry <= out_desc_entry;

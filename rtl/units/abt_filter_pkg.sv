@@ -88,4 +88,9 @@ package abt_filter_pkg;
     return term;
   endfunction
 
+
+  // Register blocks of the tap, sum and round units, one copy of the stall enable each
+  localparam int unsigned TAP_ENABLES = 2;
+  localparam int unsigned SUM_ENABLES = 5;
+  localparam int unsigned ROUND_ENABLES = 3;
 endpackage

@@ -7,13 +7,13 @@ module abt_filter_round
   import abt_pkg::*;
   import abt_filter_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          enable,
-    input  logic signed [      ACC_W-1:0] total,
-    input  special_t                      special,
-    input  logic        [    PROBE_W-1:0] probes,
-    input  logic        [DENOM_SEL_W-1:0] denom,
-    output logic        [     FP16_W-1:0] half
+    input  logic                            clk,
+    input  logic        [ROUND_ENABLES-1:0] enable,
+    input  logic signed [        ACC_W-1:0] total,
+    input  special_t                        special,
+    input  logic        [      PROBE_W-1:0] probes,
+    input  logic        [  DENOM_SEL_W-1:0] denom,
+    output logic        [       FP16_W-1:0] half
 );
 
   localparam int unsigned QUOTIENT_W = NORM_W + CONST_W;
@@ -51,7 +51,7 @@ module abt_filter_round
   logic signed [END_EXP_W-1:0] const_exp;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[0]) begin
       logic [PROBE_W-2:0] index;
       index = (probes == '0 || probes > PROBE_W'(MAX_ANISO)) ? '0 : (PROBE_W - 1)'(probes - 1'b1);
       magnitude <= (ACC_W - 1)'(total < 0 ? -total : total);
@@ -72,7 +72,7 @@ module abt_filter_round
   logic [CONST_W-1:0] norm_constant;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[1]) begin
       logic [ACC_POS_W-1:0] position;
       position = '0;
       for (int bit_index = 0; bit_index < ACC_W - 1; bit_index++) begin
@@ -101,7 +101,7 @@ module abt_filter_round
   special_t quotient_special;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[2]) begin
       quotient <= top_bits * norm_constant;
       quotient_exp <= top_exp;
       quotient_sign <= norm_sign;

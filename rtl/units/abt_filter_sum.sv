@@ -8,15 +8,15 @@ module abt_filter_sum
 #(
     parameter int unsigned TERMS = 5
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    enable,
-    input  logic                    valid,
-    input  product_t                product      [TERMS],
-    input  special_t                special,
-    input  logic                    last,
-    output logic signed [ACC_W-1:0] total,
-    output special_t                total_special
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [SUM_ENABLES-1:0] enable,
+    input  logic                          valid,
+    input  product_t                      product      [TERMS],
+    input  special_t                      special,
+    input  logic                          last,
+    output logic signed [      ACC_W-1:0] total,
+    output special_t                      total_special
 );
 
   logic signed [ACC_W-1:0] aligned[TERMS];
@@ -36,7 +36,7 @@ module abt_filter_sum
 
   // Align; a negative shift truncates the magnitude before the sign is applied
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[0]) begin
       for (int term = 0; term < TERMS; term++) begin
         logic [ACC_W-1:0] magnitude;
         if (product[term].shift < 0) begin
@@ -57,7 +57,7 @@ module abt_filter_sum
       aligned_last <= 1'b0;
       pass_valid <= 1'b0;
       pass_last <= 1'b0;
-    end else if (enable) begin
+    end else if (enable[1]) begin
       aligned_valid <= valid;
       aligned_last <= valid && last;
       pass_valid <= aligned_valid;
@@ -67,7 +67,7 @@ module abt_filter_sum
 
   // Pass sum
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[2]) begin
       logic signed [ACC_W-1:0] sum;
       sum = '0;
       for (int term = 0; term < TERMS; term++) begin
@@ -86,14 +86,14 @@ module abt_filter_sum
     if (!rst_n) begin
       acc <= '0;
       acc_special <= '0;
-    end else if (enable && pass_valid) begin
+    end else if (enable[3] && pass_valid) begin
       acc <= pass_last ? '0 : acc_next;
       acc_special <= pass_last ? '0 : special_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enable && pass_last) begin
+    if (enable[4] && pass_last) begin
       total <= acc_next;
       total_special <= special_next;
     end

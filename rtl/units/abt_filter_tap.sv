@@ -6,13 +6,13 @@ module abt_filter_tap
   import abt_pkg::*;
   import abt_filter_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          enable,
-    input  logic        [WEIGHT_W-1:0]                    weight,
-    input  texel_term_t [CHANNELS-1:0]                    term,
-    input  logic                                          merge,
-    input  logic        [CHANNELS-1:0][SCALE_SHIFT_W-1:0] scale_shift,
-    output product_t    [CHANNELS-1:0]                    product
+    input  logic                                             clk,
+    input  logic        [TAP_ENABLES-1:0]                    enable,
+    input  logic        [   WEIGHT_W-1:0]                    weight,
+    input  texel_term_t [   CHANNELS-1:0]                    term,
+    input  logic                                             merge,
+    input  logic        [   CHANNELS-1:0][SCALE_SHIFT_W-1:0] scale_shift,
+    output product_t    [   CHANNELS-1:0]                    product
 );
 
   logic [CHANNELS-1:0][PRODUCT_W-1:0] raw;
@@ -22,7 +22,7 @@ module abt_filter_tap
 
   // Multiply
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[0]) begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
         raw[channel] <= PRODUCT_W'(weight * term[channel].significand);
       end
@@ -34,7 +34,7 @@ module abt_filter_tap
 
   // Merge, scale and shift amount
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (enable[1]) begin
       for (int channel = 0; channel < CHANNELS; channel++) begin
         product[channel].sign  <= raw_term[channel].sign;
         product[channel].shift <= SHIFT_W'(raw_term[channel].exponent) + SHIFT_W'(ACC_LSB_EXP);
