@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang abt_pkg.sv abt_secded_pkg.sv abt_stream_if.sv abt_fpfifo_if.sv abt_secded_enc.sv abt_secded_dec.sv abt_fv_ram_1r1w.sv abt_fpfifo.sv abt_fv_fpfifo.sv --top abt_fv_fpfifo
+read_slang abt_pkg.sv abt_secded_pkg.sv abt_stream_if.sv abt_fpfifo_if.sv abt_secded_enc.sv abt_secded_dec.sv abt_fv_ram_1r1w.sv abt_reg_copies.sv abt_reg_copies_chk.sv abt_fpfifo.sv abt_fv_fpfifo.sv --top abt_fv_fpfifo
 prep -top abt_fv_fpfifo
 
 [files]
@@ -17,5 +17,7 @@ prep -top abt_fv_fpfifo
 ../rtl/lib/abt_secded_enc.sv
 ../rtl/lib/abt_secded_dec.sv
 abt_fv_ram_1r1w.sv
+../rtl/lib/abt_reg_copies.sv
+../rtl/chk/abt_reg_copies_chk.sv
 ../rtl/units/abt_fpfifo.sv
 abt_fv_fpfifo.sv

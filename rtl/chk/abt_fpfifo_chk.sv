@@ -1,22 +1,27 @@
 // Assertions for the footprint FIFO
 module abt_fpfifo_chk
   import abt_pkg::*;
-(
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       push,
-    input logic      [FPFIFO_PTR_W:0] write_ptr,
-    input logic      [FPFIFO_PTR_W:0] retire_ptr,
-    input logic      [FPFIFO_PTR_W:0] read_ptr,
-    input logic      [FPFIFO_PTR_W:0] fetch_ptr,
-    input logic      [           1:0] buffer_count,
-    input logic                       rd_valid,
-    input fp_entry_t                  rd_entry,
-    input logic                       rd_payload_bad,
-    input logic                       rd_side_repaired,
-    input logic                       rd_advance,
-    input logic                       retire,
-    input logic                       rewind
+#(
+    parameter int unsigned GROUPS = 1
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            push,
+    input logic      [FPFIFO_PTR_W:0]      write_ptr,
+    input logic      [FPFIFO_PTR_W:0]      retire_ptr,
+    input logic      [FPFIFO_PTR_W:0]      read_ptr,
+    input logic      [FPFIFO_PTR_W:0]      fetch_ptr,
+    input logic      [           1:0]      buffer_count,
+    input logic                            rd_valid,
+    input fp_entry_t                       rd_entry,
+    input logic                            rd_payload_bad,
+    input logic                            rd_side_repaired,
+    input logic                            rd_advance,
+    input logic                            retire,
+    input logic                            rewind,
+    input logic                            fetch_landing,
+    input logic      [    GROUPS-1:0][1:0] count_copy,
+    input logic      [    GROUPS-1:0]      landing_copy
 );
   logic [FPFIFO_PTR_W:0] stored;
   logic [FPFIFO_PTR_W:0] unretired;
@@ -33,6 +38,12 @@ module abt_fpfifo_chk
   assert property (@(posedge clk) disable iff (!rst_n) unretired <= fetched && fetched <= stored);
   a_buffer_depth :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_count <= 2'd2);
+
+  // Every buffer group loads on its own copies of the count and landing flag
+  a_count_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) count_copy == {GROUPS{buffer_count}});
+  a_landing_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) landing_copy == {GROUPS{fetch_landing}});
 
   // Read side
   a_no_underflow :
@@ -54,7 +65,9 @@ module abt_fpfifo_chk
       push |-> (stored != (FPFIFO_PTR_W + 1)'(FPFIFO_DEPTH)));
 endmodule
 
-bind abt_fpfifo abt_fpfifo_chk u_chk (
+bind abt_fpfifo abt_fpfifo_chk #(
+    .GROUPS(BUFFER_GROUPS)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .push(push),
@@ -69,5 +82,8 @@ bind abt_fpfifo abt_fpfifo_chk u_chk (
     .rd_side_repaired(rd.rd_side_repaired),
     .rd_advance(rd.rd_advance),
     .retire(rd.retire),
-    .rewind(rd.rewind)
+    .rewind(rd.rewind),
+    .fetch_landing(fetch_landing_q),
+    .count_copy(count_copy),
+    .landing_copy(landing_copy)
 );

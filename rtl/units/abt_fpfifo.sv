@@ -3,7 +3,9 @@
 // bits, so a lost payload word still leaves the line slots and the quad tag
 // readable. Reads run ahead of retirement through a two-entry prefetch buffer,
 // and a rewind sends the read pointer back to the oldest unretired entry and
-// drops whatever was prefetched.
+// drops whatever was prefetched. The buffer loads in groups of bits, each on its
+// own copies of the count and landing flags, so the data store's advance and
+// rewind reach every group through one gate of their own.
 module abt_fpfifo
   import abt_pkg::*;
 (
@@ -20,6 +22,7 @@ module abt_fpfifo
   localparam int unsigned PAYLOAD_WORDS = (PAYLOAD_W + WORD_W - 1) / WORD_W;
   localparam int unsigned PTR_W = FPFIFO_PTR_W + 1;
   localparam int unsigned BUFFER_DEPTH = 2;
+  localparam int unsigned BUFFER_GROUP_W = 256;
 
   typedef struct packed {
     fp_entry_t entry;
@@ -27,22 +30,31 @@ module abt_fpfifo
     logic      side_repaired;
   } buffered_t;
 
+  localparam int unsigned BUFFERED_W = $bits(buffered_t);
+  localparam int unsigned BUFFER_GROUPS = (BUFFERED_W + BUFFER_GROUP_W - 1) / BUFFER_GROUP_W;
+
   // Pointers carry a wrap bit
-  logic      [PTR_W-1:0] write_ptr_q;
-  logic      [PTR_W-1:0] retire_ptr_q;
-  logic      [PTR_W-1:0] read_ptr_q;
-  logic      [PTR_W-1:0] fetch_ptr_q;
-  logic      [PTR_W-1:0] retire_ptr_next;
-  logic                  full;
-  logic                  push;
+  logic      [        PTR_W-1:0]      write_ptr_q;
+  logic      [        PTR_W-1:0]      retire_ptr_q;
+  logic      [        PTR_W-1:0]      read_ptr_q;
+  logic      [        PTR_W-1:0]      fetch_ptr_q;
+  logic      [        PTR_W-1:0]      retire_ptr_next;
+  logic                               full;
+  logic                               push;
 
   // Prefetch
-  logic                  fetch;
-  logic                  fetch_landing_q;
-  buffered_t             buffer_q        [BUFFER_DEPTH];
-  logic      [      1:0] buffer_count_q;
-  logic                  pop;
-  buffered_t             landed;
+  logic                               fetch;
+  logic                               fetch_landing_q;
+  buffered_t                          buffer_q           [BUFFER_DEPTH];
+  logic      [              1:0]      buffer_count_q;
+  logic      [              1:0]      buffer_count_next;
+  logic                               fetch_landing_next;
+  logic                               pop;
+  buffered_t                          landed;
+
+  // Copies of the count and the landing flag, one per group of buffer bits
+  logic      [BUFFER_GROUPS-1:0][1:0] count_copy;
+  logic      [BUFFER_GROUPS-1:0]      landing_copy;
 
   // Write side
   assign full = (write_ptr_q - retire_ptr_q) == PTR_W'(FPFIFO_DEPTH);
@@ -169,6 +181,9 @@ module abt_fpfifo
                  && (buffer_count_q - 2'(pop) + 2'(fetch_landing_q)) < 2'(BUFFER_DEPTH);
   assign retire_ptr_next = retire_ptr_q + PTR_W'(rd.retire);
 
+  assign fetch_landing_next = !rd.rewind && fetch;
+  assign buffer_count_next = rd.rewind ? '0 : buffer_count_q - 2'(pop) + 2'(fetch_landing_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
@@ -182,12 +197,12 @@ module abt_fpfifo
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       retire_ptr_q <= retire_ptr_next;
+      fetch_landing_q <= fetch_landing_next;
+      buffer_count_q <= buffer_count_next;
 
       if (rd.rewind) begin
-        read_ptr_q <= retire_ptr_next;
+        read_ptr_q  <= retire_ptr_next;
         fetch_ptr_q <= retire_ptr_next;
-        fetch_landing_q <= 1'b0;
-        buffer_count_q <= '0;
       end else begin
         if (pop) begin
           read_ptr_q <= read_ptr_q + 1'b1;
@@ -195,25 +210,57 @@ module abt_fpfifo
         if (fetch) begin
           fetch_ptr_q <= fetch_ptr_q + 1'b1;
         end
-        fetch_landing_q <= fetch;
-        buffer_count_q  <= buffer_count_q - 2'(pop) + 2'(fetch_landing_q);
       end
     end
   end
 
-  // Buffer slot 0 is the head
-  always_ff @(posedge clk) begin
-    if (!rd.rewind) begin
-      if (pop) begin
-        buffer_q[0] <= buffer_q[1];
-      end
-      if (fetch_landing_q) begin
-        if (buffer_count_q == 2'd0 || (buffer_count_q == 2'd1 && pop)) begin
-          buffer_q[0] <= landed;
-        end else begin
-          buffer_q[1] <= landed;
+  abt_reg_copies #(
+      .COPIES(BUFFER_GROUPS),
+      .WIDTH (2)
+  ) u_count_copies (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (buffer_count_next),
+      .copy (count_copy)
+  );
+
+  abt_reg_copies #(
+      .COPIES(BUFFER_GROUPS)
+  ) u_landing_copies (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (fetch_landing_next),
+      .copy (landing_copy)
+  );
+
+  // Buffer slot 0 is the head; each group repeats the pop and slot choice on its copies
+  for (genvar group = 0; group < BUFFER_GROUPS; group++) begin : g_buffer
+    localparam int unsigned LOW = group * BUFFER_GROUP_W;
+    localparam int unsigned BITS = (BUFFERED_W - LOW < BUFFER_GROUP_W)
+        ? BUFFERED_W - LOW : BUFFER_GROUP_W;
+
+    logic [BUFFER_DEPTH-1:0][BITS-1:0] slot_bits;
+    logic group_pop;
+
+    assign group_pop = rd.rd_advance && count_copy[group] != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rd.rewind) begin
+        if (group_pop) begin
+          slot_bits[0] <= slot_bits[1];
+        end
+        if (landing_copy[group]) begin
+          if (count_copy[group] == 2'd0 || (count_copy[group] == 2'd1 && group_pop)) begin
+            slot_bits[0] <= landed[LOW+:BITS];
+          end else begin
+            slot_bits[1] <= landed[LOW+:BITS];
+          end
         end
       end
+    end
+
+    for (genvar slot = 0; slot < BUFFER_DEPTH; slot++) begin : g_slot
+      assign buffer_q[slot][LOW+:BITS] = slot_bits[slot];
     end
   end
 
