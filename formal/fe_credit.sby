@@ -6,7 +6,7 @@ depth 18
 smtbmc yices
 
 [script]
-read_slang abt_pkg.sv abt_secded_pkg.sv abt_stream_if.sv abt_warp_if.sv abt_ctrl_if.sv abt_prefetch_if.sv abt_secded_enc.sv abt_secded_dec.sv abt_ram_1p.sv abt_fifo.sv abt_skid.sv abt_fe_reqram.sv abt_fe.sv abt_ret.sv abt_fv_fe_ret.sv --top abt_fv_fe_ret -G CHECK_ORDER=0
+read_slang abt_pkg.sv abt_secded_pkg.sv abt_stream_if.sv abt_warp_if.sv abt_ctrl_if.sv abt_prefetch_if.sv abt_secded_enc.sv abt_secded_dec.sv abt_ram_1p.sv abt_fifo.sv abt_skid.sv abt_reg_copies.sv abt_reg_copies_chk.sv abt_fe_reqram.sv abt_fe.sv abt_ret.sv abt_fv_fe_ret.sv --top abt_fv_fe_ret -G CHECK_ORDER=0
 prep -top abt_fv_fe_ret
 flatten
 # The harness writes zero payloads, so the request RAM lanes are constant and drop out
@@ -27,6 +27,8 @@ opt_clean
 ../rtl/lib/abt_ram_1p.sv
 ../rtl/lib/abt_fifo.sv
 ../rtl/lib/abt_skid.sv
+../rtl/lib/abt_reg_copies.sv
+../rtl/chk/abt_reg_copies_chk.sv
 ../rtl/units/abt_fe_reqram.sv
 ../rtl/units/abt_fe.sv
 ../rtl/units/abt_ret.sv

@@ -39,7 +39,12 @@ module abt_fe_chk
     input logic                                         buffer_bank,
     input logic                                         write_bank,
     input logic                                         read_bank,
-    input logic                                         read_valid
+    input logic                                         read_valid,
+    input logic       [      LANES-1:0][           1:0] null_copy,
+    input logic                                         stage_cancel,
+    input logic                                         stage_empty,
+    input logic       [            1:0]                 drain_copy,
+    input logic       [            1:0]                 bank_drain
 );
 
   // Beat order as the shader must send it
@@ -87,6 +92,13 @@ module abt_fe_chk
   a_issue_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue |-> (pick_beat == pointer[pick_slot][BEAT_W-1:0]));
+  // Lane and group copies follow the flags they repeat
+  a_null_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      null_copy == {LANES{stage_cancel, stage_empty}});
+  a_drain_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_copy == bank_drain);
+
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> out_in_ready);
 
@@ -163,5 +175,10 @@ bind abt_fe abt_fe_chk u_chk (
     .buffer_bank(u_reqram.buffer_bank),
     .write_bank(u_reqram.write_bank),
     .read_bank(u_reqram.read_bank),
-    .read_valid(u_reqram.read_valid)
+    .read_valid(u_reqram.read_valid),
+    .null_copy(null_copy),
+    .stage_cancel(stage_cancel),
+    .stage_empty(stage_empty),
+    .drain_copy(u_reqram.drain_copy[0]),
+    .bank_drain(u_reqram.bank_drain)
 );

@@ -114,6 +114,14 @@ module abt_fe
   assign first_beat = req_valid && (req_beat == '0);
   assign write_slot = first_beat ? free_slot : arriving_slot;
 
+  // A new warp's row of slot state, decoded once per slot so that the beat
+  // inputs reach each row through a gate of its own
+  logic [WARP_SLOTS-1:0] load_row;
+
+  for (genvar slot = 0; slot < WARP_SLOTS; slot++) begin : g_load_row
+    assign load_row[slot] = first_beat && (free_slot == WARP_SLOT_W'(slot));
+  end
+
   // Retirement
   logic                   retire;
   logic [WARP_SLOT_W-1:0] retire_slot;
@@ -144,17 +152,30 @@ module abt_fe
     assign oldest[slot] = eligible[slot] && ((older[slot] & eligible) == '0);
   end
 
-  // Exactly one eligible slot is the oldest, so a plain OR encodes it
+  // Exactly one eligible slot is the oldest, so a plain OR encodes it. The
+  // slot's own fields are picked with the one-hot oldest vector, so the
+  // encoded pick reaches only the RAM address and the stage register.
+  logic [WARP_ID_W-1:0] pick_warp_id;
+  logic [BEATS-1:0][LANES-1:0] pick_masks;
+  logic pick_cancel;
+
   always_comb begin
     pick_slot = '0;
+    pick_beat = '0;
+    pick_warp_id = '0;
+    pick_masks = '0;
+    pick_cancel = 1'b0;
     for (int slot = 0; slot < WARP_SLOTS; slot++) begin
       pick_slot |= oldest[slot] ? WARP_SLOT_W'(slot) : '0;
+      pick_beat |= oldest[slot] ? pointer[slot][BEAT_W-1:0] : '0;
+      pick_warp_id |= oldest[slot] ? slot_warp_id[slot] : '0;
+      pick_masks |= oldest[slot] ? slot_mask[slot] : '0;
+      pick_cancel |= oldest[slot] && cancel[slot];
     end
   end
 
   // Issue needs room in the output FIFO for the quad in the RAM stage too
   assign pick_any = |eligible;
-  assign pick_beat = pointer[pick_slot][BEAT_W-1:0];
   assign bank_blocked = ram_blocked_valid && (ram_blocked_bank == pick_beat[0]);
   assign issue_enable = ctrl.cfg.enable && !ctrl.desc_inval_pending
                         && (({1'b0, out_count} + (OUT_COUNT_W+1)'(stage_valid)) < (OUT_COUNT_W+1)'(OUT_DEPTH))
@@ -179,21 +200,22 @@ module abt_fe
         accepted[write_slot] <= COUNT_W'(req_beat) + 1'b1;
       end
       if (first_beat) begin
-        slot_valid[free_slot] <= 1'b1;
-        hold[free_slot] <= 1'b0;
-        cancel[free_slot] <= 1'b0;
-        pointer[free_slot] <= '0;
         arriving_slot <= free_slot;
-        for (int slot = 0; slot < WARP_SLOTS; slot++) begin
-          older[free_slot][slot] <= slot_valid[slot] && !retire_mask[slot];
-          same_id[free_slot][slot] <= slot_valid[slot] && !retire_mask[slot]
-                                      && (slot_warp_id[slot] == req_warp_id);
+      end
+      for (int slot = 0; slot < WARP_SLOTS; slot++) begin
+        if (load_row[slot]) begin
+          slot_valid[slot] <= 1'b1;
+          hold[slot] <= 1'b0;
+          cancel[slot] <= 1'b0;
+          pointer[slot] <= '0;
         end
       end
 
       // Issue advances the pointer, a hold rewinds it
-      if (issue) begin
-        pointer[pick_slot] <= pointer[pick_slot] + 1'b1;
+      for (int slot = 0; slot < WARP_SLOTS; slot++) begin
+        if (issue && oldest[slot]) begin
+          pointer[slot] <= pointer[slot] + 1'b1;
+        end
       end
       if (warp.hold_valid) begin
         hold[warp.hold_slot] <= 1'b1;
@@ -214,16 +236,24 @@ module abt_fe
       // Beats in flight
       for (int slot = 0; slot < WARP_SLOTS; slot++) begin
         inflight[slot] <= inflight[slot]
-                          + COUNT_W'(issue && (pick_slot == WARP_SLOT_W'(slot)))
+                          + COUNT_W'(issue && oldest[slot])
                           - COUNT_W'(warp.done_valid && (warp.done_tag.slot == WARP_SLOT_W'(slot)));
       end
 
-      // Retirement frees the slot and every ordering bit it set
+      // Retirement frees the slot and every ordering bit it set; a new row
+      // takes the slots that hold a warp
       if (retire) begin
         slot_valid[retire_slot] <= 1'b0;
-        for (int slot = 0; slot < WARP_SLOTS; slot++) begin
-          older[slot][retire_slot]   <= 1'b0;
-          same_id[slot][retire_slot] <= 1'b0;
+      end
+      for (int row = 0; row < WARP_SLOTS; row++) begin
+        for (int column = 0; column < WARP_SLOTS; column++) begin
+          if (retire_mask[column]) begin
+            older[row][column]   <= 1'b0;
+            same_id[row][column] <= 1'b0;
+          end else if (load_row[row]) begin
+            older[row][column]   <= slot_valid[column];
+            same_id[row][column] <= slot_valid[column] && (slot_warp_id[column] == req_warp_id);
+          end
         end
       end
     end
@@ -318,19 +348,32 @@ module abt_fe
     if (issue) begin
       stage_id.tag.slot <= pick_slot;
       stage_id.tag.beat <= pick_beat;
-      stage_id.warp_id <= slot_warp_id[pick_slot];
-      stage_id.lane_mask <= slot_mask[pick_slot][pick_beat];
+      stage_id.warp_id <= pick_warp_id;
+      stage_id.lane_mask <= pick_masks[pick_beat];
       stage_id.desc_index <= '0;
-      stage_cancel <= cancel[pick_slot];
+      stage_cancel <= pick_cancel;
     end
   end
 
   // Quad build
   // A corrected single-bit error needs no action, the decoder has fixed it
-  beat_data_t stage_data;
-  quad_req_t  stage_quad;
-  logic       stage_data_error;
-  logic       stage_empty;
+  beat_data_t                  stage_data;
+  quad_req_t                   stage_quad;
+  logic                        stage_data_error;
+  logic                        stage_empty;
+
+  // Cancel and empty flags of the RAM stage, copied per lane for the lane zeroing
+  logic       [LANES-1:0][1:0] null_copy;
+
+  abt_reg_copies #(
+      .COPIES(LANES),
+      .WIDTH (2)
+  ) u_null_copies (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (issue ? {pick_cancel, pick_masks[pick_beat] == '0} : null_copy[0]),
+      .copy (null_copy)
+  );
 
   assign stage_data = beat_data_t'(ram_read_data);
   assign stage_empty = (stage_id.lane_mask == '0);
@@ -348,12 +391,17 @@ module abt_fe
       stage_quad.op = OP_SAMPLE;
       stage_quad.desc_index = '0;
       stage_quad.samp_index = '0;
-      stage_quad.lane = '0;
       stage_quad.null_quad = 1'b1;
       if (stage_cancel) begin
         stage_quad.status = STATUS_XLATE_FAULT;
       end else if (!stage_empty) begin
         stage_quad.status = STATUS_DATA_ERROR;
+      end
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (null_copy[lane] != '0 || ram_double_error) begin
+        stage_quad.lane[lane] = '0;
       end
     end
 

@@ -35,6 +35,8 @@ module abt_fe_reqram
   localparam int unsigned CODE_W = WORDS * ECC_WORD_W;
   localparam int unsigned BANK_DEPTH = WARP_SLOTS * BEATS / BANKS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned GROUP_W = 256;
+  localparam int unsigned GROUPS = (CODE_W + GROUP_W - 1) / GROUP_W;
 
   // Encode
   logic [ PAD_W-1:0] write_padded;
@@ -65,7 +67,10 @@ module abt_fe_reqram
   // alternate banks and the buffered write never collides with the next
   // incoming one. A read that would collide with the buffered write is held
   // off through blocked_*, so the buffer always drains in the cycle after it
-  // is loaded and one entry is enough.
+  // is loaded and one entry is enough. Because it never holds for a second
+  // cycle, the buffer takes the write port every cycle and only its valid
+  // flag follows the collision, which keeps the collision check off the
+  // enables of the buffered code.
   logic                   buffer_valid;
   logic                   buffer_bank;
   logic [BANK_ADDR_W-1:0] buffer_addr;
@@ -85,12 +90,23 @@ module abt_fe_reqram
   end
 
   always_ff @(posedge clk) begin
-    if (buffer_load) begin
-      buffer_bank <= write_bank;
-      buffer_addr <= write_addr;
-      buffer_code <= write_code;
-    end
+    buffer_bank <= write_bank;
+    buffer_addr <= write_addr;
+    buffer_code <= write_code;
   end
+
+  // The drain flags per bank, copied per group of code bits for the write data mux
+  logic [GROUPS-1:0][BANKS-1:0] drain_copy;
+
+  abt_reg_copies #(
+      .COPIES(GROUPS),
+      .WIDTH (BANKS)
+  ) u_drain_copies (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next ({buffer_load && write_bank, buffer_load && !write_bank}),
+      .copy (drain_copy)
+  );
 
   // Banks
   logic [BANKS-1:0]                  bank_read;
@@ -109,7 +125,13 @@ module abt_fe_reqram
     assign bank_enable[bank] = bank_read[bank] || bank_direct[bank] || bank_drain[bank];
     assign bank_write[bank] = bank_direct[bank] || bank_drain[bank];
     assign bank_addr[bank] = bank_read[bank] ? read_addr : (bank_drain[bank] ? buffer_addr : write_addr);
-    assign bank_wdata[bank] = bank_drain[bank] ? buffer_code : write_code;
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      localparam int unsigned LOW = group * GROUP_W;
+      localparam int unsigned BITS = (CODE_W - LOW < GROUP_W) ? CODE_W - LOW : GROUP_W;
+
+      assign bank_wdata[bank][LOW+:BITS] = drain_copy[group][bank]
+          ? buffer_code[LOW+:BITS] : write_code[LOW+:BITS];
+    end
 
     abt_ram_1p #(
         .DEPTH(BANK_DEPTH),
