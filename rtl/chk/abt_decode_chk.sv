@@ -4,16 +4,22 @@ module abt_decode_chk
 #(
     parameter int unsigned COPIES = 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     in_valid,
-    input logic                     in_ready,
-    input logic                     out_valid,
-    input logic                     out_ready,
-    input pass_texel_t              out_data,
-    input logic                     held_valid,
-    input logic                     picked_valid,
-    input logic        [COPIES-1:0] advance
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            in_valid,
+    input logic                            in_ready,
+    input logic                            out_valid,
+    input logic                            out_ready,
+    input pass_texel_t                     out_data,
+    input logic                            held_valid,
+    input logic                            picked_valid,
+    input logic        [       COPIES-1:0] advance,
+    input format_e                         held_format,
+    input logic                            held_srgb,
+    input logic        [$bits(format_e):0] held_kind,
+    input format_e                         picked_format,
+    input logic                            picked_srgb,
+    input logic        [$bits(format_e):0] picked_kind
 );
 
   // Output holds while stalled
@@ -34,6 +40,14 @@ module abt_decode_chk
   ));
   a_advance_copies :
   assert property (@(posedge clk) disable iff (!rst_n) advance == {COPIES{in_ready}});
+
+  // The lane copies of the format follow the pass they belong to
+  a_held_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_valid |-> held_kind == {held_format, held_srgb});
+  a_picked_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      picked_valid |-> picked_kind == {picked_format, picked_srgb});
 
   // Nothing is lost between the registers
   a_pass_through :
@@ -57,5 +71,11 @@ bind abt_decode abt_decode_chk #(
     .out_data(pass_out.data),
     .held_valid(held_valid),
     .picked_valid(picked_valid),
-    .advance(advance)
+    .advance(advance),
+    .held_format(held.info.format),
+    .held_srgb(held.info.srgb),
+    .held_kind(held_kind[0]),
+    .picked_format(picked.info.format),
+    .picked_srgb(picked.info.srgb),
+    .picked_kind(picked_kind[0])
 );

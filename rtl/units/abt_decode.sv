@@ -43,13 +43,20 @@ module abt_decode
   localparam int unsigned PICKED_COPY = HELD_COPY + HELD_GROUPS;
   localparam int unsigned COPIES = PICKED_COPY + PICKED_GROUPS;
 
-  pass_raw_t                held;
-  logic                     held_valid;
-  selected_t                selected;
-  selected_t                picked;
-  logic                     picked_valid;
-  logic        [COPIES-1:0] advance;
-  pass_texel_t              decoded;
+  // Format and sRGB flag of the pass, copied once per lane's texels, because
+  // their decode selects in every texel's muxes
+  localparam int unsigned TEXELS_PER_LANE = TEXELS_PER_PASS / LANES;
+  localparam int unsigned KIND_W = $bits(format_e) + 1;
+
+  pass_raw_t                            held;
+  logic                                 held_valid;
+  selected_t                            selected;
+  selected_t                            picked;
+  logic                                 picked_valid;
+  logic        [COPIES-1:0]             advance;
+  pass_texel_t                          decoded;
+  logic        [ LANES-1:0][KIND_W-1:0] held_kind;
+  logic        [ LANES-1:0][KIND_W-1:0] picked_kind;
 
   // Pipeline control
   assign pass_in.ready = advance[CONTROL_COPY];
@@ -82,6 +89,27 @@ module abt_decode
       .enable(advance[PICKED_COPY+:PICKED_GROUPS] & {PICKED_GROUPS{held_valid}}),
       .d     (selected),
       .q     (picked)
+  );
+
+  abt_reg_copies #(
+      .COPIES(LANES),
+      .WIDTH (KIND_W)
+  ) u_held_kind (
+      .clk(clk),
+      .rst_n(rst_n),
+      .next ((advance[CONTROL_COPY] && pass_in.valid)
+          ? {pass_in.data.info.format, pass_in.data.info.srgb} : held_kind[0]),
+      .copy(held_kind)
+  );
+
+  abt_reg_copies #(
+      .COPIES(LANES),
+      .WIDTH (KIND_W)
+  ) u_picked_kind (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next ((advance[CONTROL_COPY] && held_valid) ? held_kind[0] : picked_kind[0]),
+      .copy (picked_kind)
   );
 
   abt_skid_wide #(
@@ -214,20 +242,24 @@ module abt_decode
     selected.xlate_fault = held.xlate_fault;
     selected.fault_va = held.fault_va;
     selected.texel = held.texel;
-    for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
-      logic [WORD_W-1:0] word;
-      word = held.raw[texel][WORD_W*held.texel[texel].word+:WORD_W];
-      if (is_bc(held.info.format)) begin
-        selected.word[texel] = {
-          32'd0,
-          bc_texel(
-            held.info.format, held.raw[texel], held.texel[texel].word, held.texel[texel].block_texel
-          )
-        };
-      end else if (held.info.format == FMT_RGBA16F) begin
-        selected.word[texel] = word;
-      end else begin
-        selected.word[texel] = {32'd0, word[32*held.texel[texel].half+:32]};
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int j = 0; j < TEXELS_PER_LANE; j++) begin
+        int                   texel;
+        format_e              format;
+        logic    [WORD_W-1:0] word;
+        texel  = lane * TEXELS_PER_LANE + j;
+        format = format_e'(held_kind[lane][KIND_W-1:1]);
+        word   = held.raw[texel][WORD_W*held.texel[texel].word+:WORD_W];
+        if (is_bc(format)) begin
+          selected.word[texel] = {
+            32'd0,
+            bc_texel(format, held.raw[texel], held.texel[texel].word, held.texel[texel].block_texel)
+          };
+        end else if (format == FMT_RGBA16F) begin
+          selected.word[texel] = word;
+        end else begin
+          selected.word[texel] = {32'd0, word[32*held.texel[texel].half+:32]};
+        end
       end
     end
   end
@@ -338,10 +370,15 @@ module abt_decode
     decoded.xlate_fault = picked.xlate_fault;
     decoded.fault_va = picked.fault_va;
     decoded.texel = picked.texel;
-    for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
-      decoded.color[texel] = decode_word(picked.info.format, picked.info.srgb, picked.word[texel]);
-      if (!picked.texel[texel].valid || picked.texel[texel].border) begin
-        decoded.color[texel] = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int j = 0; j < TEXELS_PER_LANE; j++) begin
+        int texel;
+        texel = lane * TEXELS_PER_LANE + j;
+        decoded.color[texel] = decode_word(format_e'(picked_kind[lane][KIND_W-1:1]),
+                                           picked_kind[lane][0], picked.word[texel]);
+        if (!picked.texel[texel].valid || picked.texel[texel].border) begin
+          decoded.color[texel] = '0;
+        end
       end
     end
   end
