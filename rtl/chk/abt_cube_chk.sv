@@ -24,7 +24,9 @@ module abt_cube_chk
     input logic                    direct_exit,
     input logic                    short_exit,
     input logic                    long_exit,
-    input logic       [COPIES-1:0] advance
+    input logic       [COPIES-1:0] advance,
+    input logic                    exit_cube_read,
+    input logic                    exit_cube
 );
   localparam int unsigned DEPTH = 32;
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -32,6 +34,10 @@ module abt_cube_chk
   // Every stage stalls together on its own copy of the registered ready
   a_advance_copies :
   assert property (@(posedge clk) disable iff (!rst_n) advance == {COPIES{in_ready}});
+
+  // The cube flag read from the delay RAM belongs to the quad it was written with
+  a_exit_cube :
+  assert property (@(posedge clk) disable iff (!rst_n) long_exit |-> exit_cube_read == exit_cube);
 
   a_stall_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !in_ready |=> $stable(
@@ -196,5 +202,7 @@ bind abt_cube abt_cube_chk #(
     .direct_exit(direct_valid),
     .short_exit(short_valid[DIFF_READY-1]),
     .long_exit(stage_valid[LATENCY-1]),
-    .advance(advance)
+    .advance(advance),
+    .exit_cube_read(delay_read.cube[0]),
+    .exit_cube((delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK))
 );

@@ -36,6 +36,13 @@ module abt_cube
   localparam int unsigned FACE_COPY = GRAD_COPY + 3;
   localparam int unsigned COPIES = FACE_COPY + 4 * FACE_ENABLES;
 
+  // A delay RAM entry carries its quad's cube flag once per group of bits, so the exit
+  // mux of every group has its own select
+  typedef struct packed {
+    logic [BAND_GROUPS-1:0] cube;
+    quad_face_t             quad;
+  } delay_t;
+
   // Coarse differences of the direction, lane 1 minus lane 0 along x and lane 2 minus lane 0 along y
   typedef enum int unsigned {
     DIFF_SX = 0,
@@ -62,33 +69,38 @@ module abt_cube
     AXIS_R = 2
   } axis_e;
 
-  quad_dsc_t                                             in_quad;
-  quad_face_t                                            entry;
-  logic                                                  entry_from_diff;
-  logic       [     COPIES-1:0]                          advance;
-  logic       [    LATENCY-1:0]                          stage_valid;
-  logic       [ DIFF_READY-1:0]                          short_valid;
-  logic                                                  entry_cube;
-  logic                                                  long_busy;
-  logic                                                  take_short;
-  logic                                                  take_direct;
-  logic                                                  direct_valid;
-  logic                                                  exit_valid;
-  quad_face_t [ DIFF_READY-1:0]                          band;
-  quad_face_t                                            band_merged;
-  logic       [DELAY_PTR_W-1:0]                          delay_write_ptr;
-  quad_face_t                                            delay_out;
-  logic       [ DIFF_READY-1:0]                          from_diff;
-  logic       [      DIFFS-1:0][ FP32_W-1:0]             diff_a;
-  logic       [      DIFFS-1:0][ FP32_W-1:0]             diff_b;
-  logic       [      DIFFS-1:0][ FP32_W-1:0]             diff;
-  logic       [      LANES-1:0][LAYER_W-1:0]             array_layer;
-  logic       [      LANES-1:0][        1:0][FP32_W-1:0] entry_grad_r;
-  logic       [      LANES-1:0][        1:0][FP32_W-1:0] grad_r          [DIFF_READY];
-  logic       [     FP32_W-1:0]                          s3_diff_rx;
-  logic       [     FP32_W-1:0]                          s3_diff_ry;
-  quad_face_t                                            exit_quad;
-  logic                                                  exit_cube;
+  quad_dsc_t                                                    in_quad;
+  quad_face_t                                                   entry;
+  logic                                                         entry_from_diff;
+  logic       [            COPIES-1:0]                          advance;
+  logic       [           LATENCY-1:0]                          stage_valid;
+  logic       [        DIFF_READY-1:0]                          short_valid;
+  logic                                                         entry_cube;
+  logic                                                         long_busy;
+  logic                                                         take_short;
+  logic                                                         take_direct;
+  logic                                                         direct_valid;
+  logic                                                         exit_valid;
+  quad_face_t [        DIFF_READY-1:0]                          band;
+  quad_face_t                                                   band_merged;
+  logic       [       DELAY_PTR_W-1:0]                          delay_write_ptr;
+  quad_face_t                                                   delay_out;
+  delay_t                                                       delay_in;
+  delay_t                                                       delay_read;
+  quad_face_t                                                   cube_quad;
+  logic       [       BAND_GROUPS-1:0]                          direct_copy;
+  logic       [       BAND_GROUPS-1:0]                          short_copy;
+  logic       [$bits(quad_face_t)-1:0]                          exit_bits;
+  logic       [        DIFF_READY-1:0]                          from_diff;
+  logic       [             DIFFS-1:0][ FP32_W-1:0]             diff_a;
+  logic       [             DIFFS-1:0][ FP32_W-1:0]             diff_b;
+  logic       [             DIFFS-1:0][ FP32_W-1:0]             diff;
+  logic       [             LANES-1:0][LAYER_W-1:0]             array_layer;
+  logic       [             LANES-1:0][        1:0][FP32_W-1:0] entry_grad_r;
+  logic       [             LANES-1:0][        1:0][FP32_W-1:0] grad_r          [DIFF_READY];
+  logic       [            FP32_W-1:0]                          s3_diff_rx;
+  logic       [            FP32_W-1:0]                          s3_diff_ry;
+  quad_face_t                                                   exit_quad;
 
   assign in_quad = quad_in.data;
   assign quad_in.ready = advance[CONTROL_COPY];
@@ -259,18 +271,24 @@ module abt_cube
     end
   end
 
+  assign delay_in.quad = band[DIFF_READY-1];
+  assign delay_in.cube = {BAND_GROUPS{(band[DIFF_READY-1].tex.view == VIEW_CUBE)
+      && !band[DIFF_READY-1].null_quad && (band[DIFF_READY-1].status == STATUS_OK)}};
+
   abt_ram_1r1w #(
       .DEPTH(DELAY_DEPTH),
-      .WIDTH($bits(quad_face_t))
+      .WIDTH($bits(delay_t))
   ) u_delay (
       .clk  (clk),
       .read (advance[RAM_COPY]),
       .raddr(delay_write_ptr - DELAY_PTR_W'(DELAY_STAGES - 1)),
-      .rdata(delay_out),
+      .rdata(delay_read),
       .write(advance[RAM_COPY]),
       .waddr(delay_write_ptr),
-      .wdata(band[DIFF_READY-1])
+      .wdata(delay_in)
   );
+
+  assign delay_out = delay_read.quad;
 
   // Cube faces per lane
   logic [LANES-1:0][FP32_W-1:0] face_s;
@@ -313,28 +331,55 @@ module abt_cube
   end
 
   // Exit: a direct or short-path quad leaves from the band, cube lanes take the face results and
-  // other long-path quads leave as they came
-  assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);
+  // other long-path quads leave as they came. The direct and short flags are copied once per
+  // group of bits for the exit mux.
   assign exit_valid = stage_valid[LATENCY-1] || short_valid[DIFF_READY-1] || direct_valid;
 
+  abt_reg_copies #(
+      .COPIES(BAND_GROUPS)
+  ) u_direct_copies (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (advance[CONTROL_COPY] ? (quad_in.valid && take_direct) : direct_valid),
+      .copy (direct_copy)
+  );
+
+  abt_reg_copies #(
+      .COPIES(BAND_GROUPS)
+  ) u_short_copies (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (advance[CONTROL_COPY] ? short_valid[DIFF_READY-2] : short_valid[DIFF_READY-1]),
+      .copy (short_copy)
+  );
+
   always_comb begin
-    exit_quad = delay_out;
-    if (direct_valid) begin
-      exit_quad = band[0];
-    end else if (short_valid[DIFF_READY-1]) begin
-      exit_quad = band[DIFF_READY-1];
-    end else if (exit_cube) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        exit_quad.lane[lane].s = face_s[lane];
-        exit_quad.lane[lane].t = face_t[lane];
-        exit_quad.lane[lane].dsdx = face_dsdx[lane];
-        exit_quad.lane[lane].dtdx = face_dtdx[lane];
-        exit_quad.lane[lane].dsdy = face_dsdy[lane];
-        exit_quad.lane[lane].dtdy = face_dtdy[lane];
-        exit_quad.lane[lane].layer = LAYER_W'(face_index[lane]);
-      end
+    cube_quad = delay_out;
+    for (int lane = 0; lane < LANES; lane++) begin
+      cube_quad.lane[lane].s = face_s[lane];
+      cube_quad.lane[lane].t = face_t[lane];
+      cube_quad.lane[lane].dsdx = face_dsdx[lane];
+      cube_quad.lane[lane].dtdx = face_dtdx[lane];
+      cube_quad.lane[lane].dsdy = face_dsdy[lane];
+      cube_quad.lane[lane].dtdy = face_dtdy[lane];
+      cube_quad.lane[lane].layer = LAYER_W'(face_index[lane]);
     end
   end
+
+  for (genvar group = 0; group < BAND_GROUPS; group++) begin : g_exit
+    localparam int unsigned LOW = group * COPY_GROUP_W;
+    localparam int unsigned BITS = ($bits(
+        quad_face_t
+    ) - LOW < COPY_GROUP_W) ? $bits(
+        quad_face_t
+    ) - LOW : COPY_GROUP_W;
+
+    assign exit_bits[LOW+:BITS] = direct_copy[group] ? band[0][LOW+:BITS]
+        : short_copy[group] ? band[DIFF_READY-1][LOW+:BITS]
+        : delay_read.cube[group] ? cube_quad[LOW+:BITS] : delay_out[LOW+:BITS];
+  end
+
+  assign exit_quad = quad_face_t'(exit_bits);
 
   abt_skid_wide #(
       .payload_t(quad_face_t),
