@@ -241,21 +241,23 @@ module abt_fpfifo
 
     logic [BUFFER_DEPTH-1:0][BITS-1:0] slot_bits;
     logic group_pop;
+    logic head_from_landed;
+    logic load_head;
+    logic load_second;
 
+    // Explicit enables keep the rewind input on a few gates per group
     assign group_pop = rd.rd_advance && count_copy[group] != '0;
+    assign head_from_landed = landing_copy[group]
+        && (count_copy[group] == 2'd0 || (count_copy[group] == 2'd1 && group_pop));
+    assign load_head = !rd.rewind && (group_pop || head_from_landed);
+    assign load_second = !rd.rewind && landing_copy[group] && !head_from_landed;
 
     always_ff @(posedge clk) begin
-      if (!rd.rewind) begin
-        if (group_pop) begin
-          slot_bits[0] <= slot_bits[1];
-        end
-        if (landing_copy[group]) begin
-          if (count_copy[group] == 2'd0 || (count_copy[group] == 2'd1 && group_pop)) begin
-            slot_bits[0] <= landed[LOW+:BITS];
-          end else begin
-            slot_bits[1] <= landed[LOW+:BITS];
-          end
-        end
+      if (load_head) begin
+        slot_bits[0] <= head_from_landed ? landed[LOW+:BITS] : slot_bits[1];
+      end
+      if (load_second) begin
+        slot_bits[1] <= landed[LOW+:BITS];
       end
     end
 
