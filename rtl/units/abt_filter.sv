@@ -49,7 +49,7 @@ module abt_filter
   localparam int unsigned FOLD_COPY = META_COPY + STAGES;
   localparam int unsigned FOLD_TERM_COPY = FOLD_COPY + 2;
   localparam int unsigned WEIGHT_COPY = FOLD_TERM_COPY + TERM_GROUPS;
-  localparam int unsigned WEIGHT_TERM_COPY = WEIGHT_COPY + 2;
+  localparam int unsigned WEIGHT_TERM_COPY = WEIGHT_COPY + 3;
   localparam int unsigned TAP_COPY = WEIGHT_TERM_COPY + TERM_GROUPS;
   localparam int unsigned SUM_COPY = TAP_COPY + TAPS * TAP_ENABLES;
   localparam int unsigned ROUND_COPY = SUM_COPY + SUMS * SUM_ENABLES;
@@ -362,10 +362,12 @@ module abt_filter
   end
 
   always_ff @(posedge clk) begin
-    if (advance[WEIGHT_COPY]) begin
-      weight <= weight_next;
+    for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
+      if (advance[WEIGHT_COPY+int'(texel>=TEXELS_PER_PASS/2)]) begin
+        weight[texel] <= weight_next[texel];
+      end
     end
-    if (advance[WEIGHT_COPY+1]) begin
+    if (advance[WEIGHT_COPY+2]) begin
       border_weight <= border_weight_next;
       weight_border_term <= fold_border_term;
       special[STAGE_WEIGHT] <= special_next;

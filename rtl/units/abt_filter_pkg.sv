@@ -89,8 +89,10 @@ package abt_filter_pkg;
   endfunction
 
 
-  // Register blocks of the tap, sum and round units, one copy of the stall enable each
+  // Register blocks of the tap, sum and round units, one copy of the stall enable each;
+  // the sum aligns each of its terms on a copy of its own
+  localparam int unsigned SUM_TERMS = 5;
   localparam int unsigned TAP_ENABLES = 2;
-  localparam int unsigned SUM_ENABLES = 5;
+  localparam int unsigned SUM_ENABLES = SUM_TERMS + 4;
   localparam int unsigned ROUND_ENABLES = 3;
 endpackage

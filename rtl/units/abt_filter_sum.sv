@@ -6,7 +6,7 @@ module abt_filter_sum
   import abt_pkg::*;
   import abt_filter_pkg::*;
 #(
-    parameter int unsigned TERMS = 5
+    parameter int unsigned TERMS = SUM_TERMS
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -36,16 +36,18 @@ module abt_filter_sum
 
   // Align; a negative shift truncates the magnitude before the sign is applied
   always_ff @(posedge clk) begin
-    if (enable[0]) begin
-      for (int term = 0; term < TERMS; term++) begin
-        logic [ACC_W-1:0] magnitude;
-        if (product[term].shift < 0) begin
-          magnitude = ACC_W'(product[term].magnitude >> (-int'(product[term].shift)));
-        end else begin
-          magnitude = ACC_W'(product[term].magnitude) << product[term].shift;
-        end
+    for (int term = 0; term < TERMS; term++) begin
+      logic [ACC_W-1:0] magnitude;
+      if (product[term].shift < 0) begin
+        magnitude = ACC_W'(product[term].magnitude >> (-int'(product[term].shift)));
+      end else begin
+        magnitude = ACC_W'(product[term].magnitude) << product[term].shift;
+      end
+      if (enable[term]) begin
         aligned[term] <= product[term].sign ? -$signed(magnitude) : $signed(magnitude);
       end
+    end
+    if (enable[TERMS-1]) begin
       aligned_special <= special;
     end
   end
@@ -57,7 +59,7 @@ module abt_filter_sum
       aligned_last <= 1'b0;
       pass_valid <= 1'b0;
       pass_last <= 1'b0;
-    end else if (enable[1]) begin
+    end else if (enable[TERMS]) begin
       aligned_valid <= valid;
       aligned_last <= valid && last;
       pass_valid <= aligned_valid;
@@ -67,7 +69,7 @@ module abt_filter_sum
 
   // Pass sum
   always_ff @(posedge clk) begin
-    if (enable[2]) begin
+    if (enable[TERMS+1]) begin
       logic signed [ACC_W-1:0] sum;
       sum = '0;
       for (int term = 0; term < TERMS; term++) begin
@@ -86,14 +88,14 @@ module abt_filter_sum
     if (!rst_n) begin
       acc <= '0;
       acc_special <= '0;
-    end else if (enable[3] && pass_valid) begin
+    end else if (enable[TERMS+2] && pass_valid) begin
       acc <= pass_last ? '0 : acc_next;
       acc_special <= pass_last ? '0 : special_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enable[4] && pass_last) begin
+    if (enable[TERMS+3] && pass_last) begin
       total <= acc_next;
       total_special <= special_next;
     end
