@@ -242,8 +242,8 @@ and a subtract. The 1/(3 N D) at the end is a 16-bit constant from a table of
      - FP16 result
 
 Every stage moves in the same cycle, so a pass enters on every clock that the
-result can move, and a quad's result leaves 12 cycles after its last pass
-enters.
+output skid buffer has room, and a quad's result leaves 12 cycles after its
+last pass enters.
 
 Error paths
 ===========
@@ -290,3 +290,73 @@ their slots, so with 16 parked the other 16 slots keep sampling.
 Descriptor problems are found before any texel is read. The quad goes on as a
 null pass with DESC_ERROR. Parity errors in descriptor entries refetch the
 entry while the quad waits, and tag and TLB parity errors simply force a miss.
+
+Stall enables
+=============
+
+Before placement nothing is buffered, so a stall enable that reaches every
+register of a wide pipeline is one net with thousands of loads. We therefore
+stall each wide pipeline on a register and copy that register until no copy
+drives more than a few hundred flops. ``syn/fanout.py`` counts the loads (see
+the synthesis notes).
+
+The pipelines end in ``abt_skid_wide``, a two-entry skid buffer whose
+``in_ready`` is a registered not-full flag. Both entries load the input
+whenever they are free and the output reads the older one, so the next unit's
+ready only moves two pointers and never reaches a data enable. The buffer
+hands out as many copies of ``in_ready`` as the pipeline asks for, one per
+register block, lane or group of 256 bits, and a stage advances on its own
+copy. A full buffer stops every stage in the same cycle, and the buffer
+holds the one result that was already on its way, so a unit still takes one
+quad or pass per clock while the next unit is ready. The buffer replaces the
+old output register, so no latency grows. Wide registers use
+``abt_stage_reg``, which loads a payload in groups of 256 bits, each on its
+own enable copy.
+
+Synthesis merges flops that have the same inputs, and a keep attribute does
+not reach the flops through the slang front end. The copies therefore come
+from ``abt_reg_copies``, in which each copy toggles on its own output when the
+value changes. No two copies share an input, and its bound checker asserts
+that every copy equals the value. A proof that reads a unit with copies must
+also read that checker, or its induction sees copies that disagree.
+
+=============  ===========================================================
+Unit           Stall and copies
+=============  ===========================================================
+Cube front     Output skid buffer. One copy per register block or delay
+               stage of each lane's face unit, one per difference adder,
+               one per group of 256 band bits in each stage and one for the
+               delay RAM. The exit mux takes its selects per group from
+               copies of the direct and short flags and from a cube flag
+               stored once per group in each delay RAM entry.
+LOD            Output skid buffer. One copy per lane stage, three per stage
+               of the quad fields and one for the valid flags.
+Addressing     Skid buffer in front of the splitter. One copy per stage of
+               each of the eight axis units, per side stage, per stage and
+               lane of the footprint unit, and per token group of the
+               sequencer. The splitter loads its pass in groups of 192 bits,
+               each on its own copy of its valid flag and of the output
+               buffer's ready.
+Decode         Output skid buffer. The entry and selection registers load in
+               groups of 256 bits, and the format and sRGB flag are copied
+               per lane for the select and convert muxes of its texels.
+Filter         Output skid buffer, which also holds the entries to unpin.
+               One copy per block of each tap, sum and round unit (the sum
+               aligns each term on its own), per stage of the pass fields
+               and the end stages, per half of the weights, and per group of
+               the input pass and of the texel terms.
+Footprint      The prefetch buffer loads in groups of 256 bits, each on its
+FIFO           own copies of the buffer count and the landing flag, so the
+               data store's advance and rewind reach each group through one
+               gate of its own.
+=============  ===========================================================
+
+The front end has no stalling pipeline, but its slot state used to load on
+nets decoded from the request and retire ports. A new warp's row of the
+ordering matrices now loads on a per-slot enable and a retiring slot clears
+its column on its own bit of the retire mask. The oldest slot's pointer,
+warp id, lane masks and cancel bit are selected with the one-hot oldest
+vector, so the encoded pick only addresses the request RAM. The request
+RAM's write buffer takes the write port on every cycle, because it always
+drains in the next one, and only its valid flag follows a collision.
+
