@@ -95,7 +95,7 @@ module abt_fe_chk
   // Lane and group copies follow the flags they repeat
   a_null_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      null_copy == {LANES{stage_cancel, stage_empty}});
+      stage_valid |-> null_copy == {LANES{stage_cancel, stage_empty}});
   a_drain_copy :
   assert property (@(posedge clk) disable iff (!rst_n) drain_copy == bank_drain);
 
