@@ -297,8 +297,8 @@ Stall enables
 Before placement nothing is buffered, so a stall enable that reaches every
 register of a wide pipeline is one net with thousands of loads. We therefore
 stall each wide pipeline on a register and copy that register until no copy
-drives more than a few hundred flops. ``syn/fanout.py`` counts the loads (see
-the synthesis notes).
+drives more than a few hundred flops. ``syn/fanout.py`` counts the loads
+(Synthesis and timing, Fan-out count).
 
 The pipelines end in ``abt_skid_wide``, a two-entry skid buffer whose
 ``in_ready`` is a registered not-full flag. Both entries load the input
@@ -308,8 +308,8 @@ hands out as many copies of ``in_ready`` as the pipeline asks for, one per
 register block, lane or group of 256 bits, and a stage advances on its own
 copy. A full buffer stops every stage in the same cycle, and the buffer
 holds the one result that was already on its way, so a unit still takes one
-quad or pass per clock while the next unit is ready. The buffer replaces the
-old output register, so no latency grows. Wide registers use
+quad or pass per clock while the next unit is ready. The buffer takes the
+place of the unit's output register, so no latency grows. Wide registers use
 ``abt_stage_reg``, which loads a payload in groups of 256 bits, each on its
 own enable copy.
 
