@@ -358,5 +358,7 @@ its column on its own bit of the retire mask. The oldest slot's pointer,
 warp id, lane masks and cancel bit are selected with the one-hot oldest
 vector, so the encoded pick only addresses the request RAM. The request
 RAM's write buffer takes the write port on every cycle, because it always
-drains in the next one, and only its valid flag follows a collision.
+drains in the next one, and only its valid flag follows a collision. The
+drain flags, the bank of the read and the RAM stage's cancel and empty flags
+are copied per group of 256 code bits or per lane for the muxes they select.
 

@@ -44,7 +44,8 @@ module abt_fe_chk
     input logic                                         stage_cancel,
     input logic                                         stage_empty,
     input logic       [            1:0]                 drain_copy,
-    input logic       [            1:0]                 bank_drain
+    input logic       [            1:0]                 bank_drain,
+    input logic                                         read_bank_copy
 );
 
   // Beat order as the shader must send it
@@ -96,6 +97,10 @@ module abt_fe_chk
   a_null_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid |-> null_copy == {LANES{stage_cancel, stage_empty}});
+  a_read_bank_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |=> read_bank_copy == $past(
+      read_bank
+  ));
   a_drain_copy :
   assert property (@(posedge clk) disable iff (!rst_n) drain_copy == bank_drain);
 
@@ -180,5 +185,6 @@ bind abt_fe abt_fe_chk u_chk (
     .stage_cancel(stage_cancel),
     .stage_empty(stage_empty),
     .drain_copy(u_reqram.drain_copy[0]),
-    .bank_drain(u_reqram.bank_drain)
+    .bank_drain(u_reqram.bank_drain),
+    .read_bank_copy(u_reqram.read_bank_copy[0])
 );

@@ -146,8 +146,8 @@ module abt_fe_reqram
     );
   end
 
-  // Decode
-  logic              read_bank_q;
+  // Decode; the bank of the read is copied per group of code bits for the bank mux
+  logic [GROUPS-1:0] read_bank_copy;
   logic [CODE_W-1:0] read_code;
   /* verilator lint_off UNUSEDSIGNAL */
   // The pad bits above DATA_W are written as zero and only checked by ECC
@@ -156,13 +156,21 @@ module abt_fe_reqram
   logic [ WORDS-1:0] word_single;
   logic [ WORDS-1:0] word_double;
 
-  always_ff @(posedge clk) begin
-    if (read_valid) begin
-      read_bank_q <= read_bank;
-    end
-  end
+  abt_reg_copies #(
+      .COPIES(GROUPS)
+  ) u_read_bank_copies (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (read_valid ? read_bank : read_bank_copy[0]),
+      .copy (read_bank_copy)
+  );
 
-  assign read_code = bank_rdata[read_bank_q];
+  for (genvar group = 0; group < GROUPS; group++) begin : g_read_group
+    localparam int unsigned LOW = group * GROUP_W;
+    localparam int unsigned BITS = (CODE_W - LOW < GROUP_W) ? CODE_W - LOW : GROUP_W;
+
+    assign read_code[LOW+:BITS] = bank_rdata[read_bank_copy[group]][LOW+:BITS];
+  end
 
   for (genvar word = 0; word < WORDS; word++) begin : g_dec
     abt_secded_dec u_dec (
