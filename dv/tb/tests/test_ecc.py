@@ -3,10 +3,12 @@ import cocotb
 from cocotb.triggers import Timer
 
 from model.texture import RGBA8, Descriptor, Sampler
-from model.tmu import DATA_ERROR, FAULT_DATA, Prediction, Record
+from model.tmu import DATA_ERROR, FAULT_DATA, CacheCounters, Prediction, Record
 from tmu_env.env import start_env
+from tmu_env.error_counts import check_error_counters
 from tmu_env.inject import (
     ALL_WORDS,
+    BANKS,
     CNT_DATA_DBE,
     CNT_DATA_SBE,
     CNT_REFETCH,
@@ -16,7 +18,6 @@ from tmu_env.inject import (
     DataStore,
     Line,
     clear_counters,
-    counters,
     flip,
     handle_int,
     run_warp,
@@ -74,12 +75,17 @@ async def test_data_single_bit(dut):
     slots = store.corrupt_line(line.data, [13], **ALL_WORDS)
     assert slots, "the line is not in the data store"
     ars = len(env.memory.ar_log)
-    await run_warp(env, line_warp(2, desc, 10, 5))
+    beats = line_warp(2, desc, 10, 5)
+    await run_warp(env, beats)
     env.check()
-    sbe, dbe, refetch = await counters(env, CNT_DATA_SBE, CNT_DATA_DBE, CNT_REFETCH)
-    dut._log.info(f"slots {slots}, DATA_SBE {sbe}, DATA_DBE {dbe}, REFETCH {refetch}")
-    assert sbe >= 1, "no corrected word counted"
-    assert (dbe, refetch) == (0, 0), f"DATA_DBE {dbe} REFETCH {refetch} for single-bit errors"
+    # every pass of the second warp counts each corrected word it reads
+    expected = CacheCounters(resident=[line.va])
+    expected.corrected = {(line.va, bank, word) for bank in range(BANKS) for word in (0, 1)}
+    for beat in beats:
+        expected.run(beat.prediction)
+    dut._log.info(f"slots {slots}, the model counts {expected.single_bit} corrected words")
+    assert expected.single_bit > 0, "the model reads none of the corrupted words"
+    await check_error_counters(env, {CNT_DATA_SBE: expected.single_bit}, "single-bit errors:")
     assert len(env.memory.ar_log) == ars, "a corrected line was fetched again"
 
 
@@ -116,12 +122,13 @@ async def test_data_double_bit_resident(dut):
     beats = line_warp(2, desc, 20, 9)
     latency = await run_warp(env, beats)
     env.check()
-    await check_refetch(env, line, ars, walks)
-    dbe, refetch = await counters(env, CNT_DATA_DBE, CNT_REFETCH)
-    dut._log.info(f"METRIC dbe_resident_warp_latency={latency} (DATA_DBE {dbe}, REFETCH {refetch})")
+    refetches = await check_refetch(env, line, ars, walks)
+    dut._log.info(f"METRIC dbe_resident_warp_latency={latency} (limit {RECOVERY_LIMIT})")
     dut._log.info(timeline(env, beats, line))
     print(f"METRIC dbe_resident_warp_latency={latency}")
-    assert dbe >= 1 and refetch >= 1, f"DATA_DBE {dbe}, REFETCH {refetch}"
+    # the head entry fails once, and the entries behind it wait for the refetched line
+    await check_error_counters(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, "double-bit error on a resident line:")
+    assert len(refetches) == 1, f"refetch ARs {refetches}"
     assert latency <= RECOVERY_LIMIT, f"warp took {latency} cycles after a double-bit error"
 
 
@@ -141,12 +148,13 @@ async def test_data_double_bit_fill(dut):
     slots = await injector
     env.check()
     latency = warp_latency(beats)
-    dbe, refetch = await counters(env, CNT_DATA_DBE, CNT_REFETCH)
-    dut._log.info(f"METRIC dbe_fill_warp_latency={latency} (slot {slots}, DATA_DBE {dbe}, REFETCH {refetch})")
+    dut._log.info(f"METRIC dbe_fill_warp_latency={latency} (slot {slots}, limit {RECOVERY_LIMIT})")
     dut._log.info(timeline(env, beats, line))
     print(f"METRIC dbe_fill_warp_latency={latency}")
-    assert dbe >= 1, "the injected error was not seen, the line was read before the injection landed"
-    await check_refetch(env, line, ars, walks)
+    # DATA_DBE of 0 means the line was read before the injection reached the RAM model
+    await check_error_counters(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, "double-bit error on the warp's own fill:")
+    refetches = await check_refetch(env, line, ars, walks)
+    assert len(refetches) == 1, f"refetch ARs {refetches}"
     assert latency <= RECOVERY_LIMIT, f"warp took {latency} cycles after a double-bit error on its own fill"
 
 
@@ -182,14 +190,20 @@ async def test_data_double_bit_busy_tlb(dut):
     answers = [cycle for cycle, _, vpn in env.mmu.response_log if vpn in busy_vpns]
     outstanding = sum(1 for cycle, _, _ in new_walks if cycle <= refetch_cycle)
     recovery = max(beat.result.cycle for beat in affected) - refetch_cycle
+    # detection is the cycle before the refetch AR, and both ends count, as in the streaming run
+    from_detection = recovery + 2
     dut._log.info(
         f"METRIC dbe_busy_tlb_refetch_to_result={recovery} (refetch AR at {refetch_cycle}, {outstanding} walks"
-        f" issued before it, walk answers {sorted(answers)}, warp latency {warp_latency(affected)})"
+        f" issued before it, walk answers {sorted(answers)}, warp latency {warp_latency(affected)},"
+        f" {from_detection} cycles from detection, limit {RECOVERY_LIMIT})"
     )
     print(f"METRIC dbe_busy_tlb_refetch_to_result={recovery}")
+    await check_error_counters(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, "double-bit error with walks outstanding:")
+    assert len(refetches) == 1, f"refetch ARs {refetches}"
     assert len(new_walks) >= 8, f"{len(new_walks)} walks for the busy warp"
     assert outstanding >= 8, f"{outstanding} walks outstanding when the refetch went out, the case did not arise"
     assert refetch_cycle < min(answers), "the refetch waited for a walk answer"
+    assert from_detection <= RECOVERY_LIMIT, f"the affected warp took {from_detection} cycles from detection"
 
 
 @cocotb.test()
@@ -212,7 +226,9 @@ async def test_data_double_bit_persistent(dut):
     env.check()
     records = await env.drain_faults()
     env.compare_records(records)
-    dbe, refetch = await counters(env, CNT_DATA_DBE, CNT_REFETCH)
-    dut._log.info(f"DATA_DBE {dbe}, REFETCH {refetch}, watcher done {watcher.done()}")
-    assert refetch == 2, f"REFETCH {refetch}, expected two refetches before the entry is retired"
-    assert dbe == 3, f"DATA_DBE {dbe}, expected three detections"
+    dut._log.info(f"watcher done {watcher.done()}")
+    # three detections on one entry, two refetches, and the third retires the entry
+    await check_error_counters(env, {CNT_DATA_DBE: 3, CNT_REFETCH: 2}, "persistent double-bit error:")
+    assert watcher.done(), "the second refetch never landed"
+    refetches = [entry for entry in env.memory.ar_log if entry[1] == REFETCH_ID]
+    assert len(refetches) == 2 and all(addr == line.pa for _, _, addr, _ in refetches), f"refetch ARs {refetches}"
