@@ -8,6 +8,7 @@ from model.sample import SAMPLE_LOD
 from model.texture import MIP_LINEAR, RGBA8, Descriptor, Sampler
 from model.tmu import DATA_ERROR, FAULT_DATA, Prediction, Record
 from tmu_env.env import REG_CTRL, start_env
+from tmu_env.error_counts import check_error_counters
 from tmu_env.inject import (
     CNT_FIFO_DBE,
     CNT_META_ERROR,
@@ -92,9 +93,9 @@ async def test_state_parity_at_head(dut):
     flip_state_parity(dut, bank, index)
     await env.wait_done(20000)
     env.check()
-    state, refetch = await counters(env, CNT_STATE_PARITY, CNT_REFETCH)
-    dut._log.info(f"tag line {bank}/{index}, STATE_PARITY {state}, REFETCH {refetch}, AR {ar_to(env, line.pa, ars)}")
-    assert state >= 1, "STATE_PARITY not counted"
+    dut._log.info(f"tag line {bank}/{index}, AR {ar_to(env, line.pa, ars)}")
+    # the head check fails once, and the refetch rewrites the state and its parity
+    await check_error_counters(env, {CNT_STATE_PARITY: 1, CNT_REFETCH: 1}, "state parity at the head:")
     assert ar_to(env, line.pa, ars), "the line was not fetched again"
 
 
@@ -229,6 +230,9 @@ async def payload_error(dut, seed, position, ram_name, bits, expect_error, every
     leaked = [key for key, value in count_snapshot(dut).items() if value != reset_counts[key]]
     dut._log.info(f"entries written {order}, corrupted {index}, FIFO_DBE {fifo}, lines still counted {leaked}")
     assert fifo >= 1, "FIFO_DBE not counted"
+    if not every_entry:
+        # one corrupted payload word retires with one entry
+        await check_error_counters(env, {CNT_FIFO_DBE: 1}, "footprint FIFO payload error:")
     assert not leaked, f"reference counts not back to zero after the traffic: {leaked[:8]}"
 
 
@@ -289,8 +293,8 @@ async def test_request_ram_errors(dut):
     env.check()
     records = await env.drain_faults()
     env.compare_records(records)
-    (req,) = await counters(env, CNT_REQ_DBE)
-    assert req == 1, f"REQ_DBE {req}"
+    # the single-bit error is corrected and not counted
+    await check_error_counters(env, {CNT_REQ_DBE: 1}, "request RAM errors:")
 
 
 @cocotb.test()
@@ -322,6 +326,8 @@ async def test_reference_count_errors(dut):
     await env.invalidate(INV_TEXEL_CACHE)
     await run_warp(env, warp(7, [texel_quad(desc, 30, 30)] * 8 ))
     env.check()
+    # one line first found uncorrectable before the clear point, none after it
+    await check_error_counters(env, {CNT_META_ERROR: 1}, "reference count errors:")
 
 
 @cocotb.test()
@@ -359,3 +365,5 @@ async def test_miss_entry_double_bit(dut):
     # the line is ERROR now; a later lookup allocates another way and fills it again
     await run_warp(env, warp(3, [texel_quad(desc, 45, 37)] * 8))
     env.check()
+    # the uncorrectable entry counts once, and its dropped fill counts no BUS_ERROR
+    await check_error_counters(env, {CNT_META_ERROR: 1}, "miss entry error:")
