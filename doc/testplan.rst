@@ -358,6 +358,98 @@ counter and every result.
        lookup that finds it
      - ``top:test_refetch:test_no_refetch_ready_line_tag_parity``
 
+ECC recovery
+============
+
+The requirement is that no result is wrong and that every affected warp
+completes within 600 cycles, with a single-bit error in one data-store word
+read in 1,000 and a double-bit error in one in 10,000. The tests write the
+errors into the data store's RAM model, into a resident line before the warp
+that reads it is sent, or into a new line in the cycle after the fill port
+shows each half. cocotb keeps only the last write to a handle in a time step,
+and a read in that step still returns the old value, so two flips of one RAM
+row in one step (word 0 and word 1 of a bank, or an error taken out and another
+put in) go through ``StepDataStore``, which starts each flip from the value
+written earlier in the step. The model knows nothing of the injection, so
+every result is compared with the value the line holds in memory. At the end every error
+counter is read and compared with the exact count that the counter rules of
+the interface specification give, and a counter of an error that was not
+injected must read zero.
+
+.. list-table:: ECC recovery tests
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Expected
+     - Test
+   * - single-bit error in all 16 words of a resident line, read by a warp of
+       eight quads
+     - DATA_SBE equal to the model's count of corrected words over the passes
+       (``CacheCounters``), no fetch
+     - ``top:test_ecc:test_data_single_bit``
+   * - double-bit error in all words of a resident line
+     - DATA_DBE 1, REFETCH 1, one refetch AR to the recorded PA, no walk,
+       600 cycles from beat 0
+     - ``top:test_ecc:test_data_double_bit_resident``
+   * - double-bit error in an isolated warp's own new line as it lands
+     - DATA_DBE 1, REFETCH 1, one refetch AR, 600 cycles from the acceptance
+       of beat 0 to the last result
+     - ``top:test_ecc:test_data_double_bit_fill``
+   * - double-bit error while eight walks to other pages are outstanding
+     - DATA_DBE 1, REFETCH 1, the refetch AR ahead of every walk answer, 600
+       cycles from detection to the last result
+     - ``top:test_ecc:test_data_double_bit_busy_tlb``
+   * - double-bit error written again after each refetch
+     - DATA_DBE 3, REFETCH 2, DATA_ERROR and a FAULT_DATA record for the quad
+     - ``top:test_ecc:test_data_double_bit_persistent``
+   * - streaming run at the required error rates
+     - see below
+     - ``top:test_ecc_rate:test_data_error_rate``
+   * - 16x anisotropic trilinear warps in every slot, a double-bit error in
+       three new lines
+     - DATA_DBE 3, REFETCH 3, time from detection reported, not bounded
+     - ``top:test_ecc_rate:test_anisotropic_recovery``
+
+The streaming run sends 5,000 measured warps of bilinear and trilinear quads,
+a fifth of them on new tiles and the rest on a pool of 32 resident tiles, with
+the 256-cycle L2 latency. Errors are drawn for every word that a measured
+quad reads, at exactly 1/1,000 and 1/10,000. The RAM model keeps an error
+until the word is written again, so the test takes a single-bit error out
+once the warp that drew it has all its results, and before another error goes
+into the same word, because two errors in one word would make a double-bit
+error the rate does not ask for. Words read by other warps in the meantime
+still see it, so more than one read in 1,000 meets a single-bit error. An
+error drawn for a line that has not landed yet, or for a word whose
+double-bit error has not been found yet, is not injected. The test checks the
+errors drawn against the rates within five standard deviations and the errors
+injected within four.
+The run must show at least 20 detections, REFETCH must equal DATA_DBE and the
+number of refetch ARs, DATA_SBE must be nonzero and every other counter zero.
+Every result must match the model, and the worst time from detection to the
+affected warp's last result must be at most 600 cycles.
+
+The specification measures the streaming time with the shader keeping every
+warp slot in use. A slot whose credit comes back while another warp is being
+sent stays empty until that warp's last beat, because the request port takes
+one beat per cycle, so the test checks the shader rather than a slot count.
+Before the measured warps it sends 44 warps without errors and after them 64
+more, and it asserts two conditions for every detection:
+
+* the detection comes after the beat 0 of the 32nd warp was accepted, so
+  every slot has been filled once,
+* from the detection to the affected warp's last result, there is no cycle in
+  which the request port is idle while the shader has held a request credit
+  for two cycles or more.
+
+In ``test_parity`` the cases of the request RAM (REQ_DBE 1), a footprint FIFO
+payload (FIFO_DBE 1), the reference count and the miss entry (META_ERROR 1)
+and a bad state at the FIFO head (STATE_PARITY 1, REFETCH 1) check every error
+counter exactly. The tag parity, the other state parity and the side-array
+cases check only that their counter moved, because the number of lookups or
+entries that meet the bad word depends on timing that the specification
+leaves open.
+
 Specification checks
 ====================
 

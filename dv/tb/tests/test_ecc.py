@@ -15,16 +15,17 @@ from tmu_env.inject import (
     RECOVERY_LIMIT,
     REFETCH_ID,
     TIMING,
-    DataStore,
     Line,
     clear_counters,
     flip,
     handle_int,
     run_warp,
     spread_quad,
+    store_word,
     texel_quad,
     warp_latency,
 )
+from tmu_env.store_writes import StepDataStore
 from tmu_env.stimulus import warp
 
 
@@ -51,6 +52,21 @@ async def test_injection_handles(dut):
         flip(handle, [0])
     assert not wrong, f"writes not taken: {wrong}"
 
+    # two flips of one data-store row in one time step must both land
+    store = StepDataStore(dut)
+    row = store_word(dut, 7, 255)
+    await Timer(1, "ps")
+    old = handle_int(row)
+    store.corrupt(7, 255, 0, [0])
+    store.corrupt(7, 255, 1, [0])
+    await Timer(1, "ps")
+    both = handle_int(row)
+    store.corrupt(7, 255, 0, [0])
+    store.corrupt(7, 255, 1, [0])
+    await Timer(1, "ps")
+    assert both == old ^ 1 ^ (1 << 72), f"row {old:#x} became {both:#x} after flips in both words"
+    assert handle_int(row) == old, "the row was not put back"
+
 
 async def ecc_env(dut, seed, **options):
     desc = Descriptor(fmt=RGBA8, width=64, height=64)
@@ -68,7 +84,7 @@ def line_warp(warp_id, desc, x, y):
 async def test_data_single_bit(dut):
     """A single-bit error in every word of a resident line is corrected and counted."""
     env, desc = await ecc_env(dut, 201)
-    store = DataStore(dut)
+    store = StepDataStore(dut)
     beats = line_warp(1, desc, 10, 5)
     await run_warp(env, beats)
     line = Line(env, beats[0])
@@ -113,7 +129,7 @@ def timeline(env, beats, line):
 async def test_data_double_bit_resident(dut):
     """A double-bit error on a resident line: refetch from the recorded PA, OK results, recovery time."""
     env, desc = await ecc_env(dut, 202)
-    store = DataStore(dut)
+    store = StepDataStore(dut)
     beats = line_warp(1, desc, 20, 9)
     await run_warp(env, beats)
     line = Line(env, beats[0])
@@ -136,7 +152,7 @@ async def test_data_double_bit_resident(dut):
 async def test_data_double_bit_fill(dut):
     """A double-bit error injected as the line lands, read by the warp that missed on it."""
     env, desc = await ecc_env(dut, 203)
-    store = DataStore(dut)
+    store = StepDataStore(dut)
     # a warm-up warp on another line brings in the tables and the page
     await run_warp(env, line_warp(1, desc, 1, 17))
     beats = line_warp(2, desc, 33, 17)
@@ -162,7 +178,7 @@ async def test_data_double_bit_fill(dut):
 async def test_data_double_bit_busy_tlb(dut):
     """The refetch goes out while eight walks to other pages are outstanding, without waiting for them."""
     env, desc = await ecc_env(dut, 204, walk_latency=400, watchdog_cycles=8000)
-    store = DataStore(dut)
+    store = StepDataStore(dut)
     other = env.layout.place_texture(Descriptor(fmt=RGBA8, width=256, height=256))
     env.layout.write_descriptor(1, other)
     await env.set_counts(2, 1)
@@ -210,7 +226,7 @@ async def test_data_double_bit_busy_tlb(dut):
 async def test_data_double_bit_persistent(dut):
     """A double-bit error that comes back after each refetch ends in DATA_ERROR and a FAULT_DATA record."""
     env, desc = await ecc_env(dut, 205)
-    store = DataStore(dut)
+    store = StepDataStore(dut)
     await run_warp(env, line_warp(1, desc, 2, 2))
     beats = warp(2, [texel_quad(desc, 50, 40)] + [texel_quad(desc, 2, 2)] * 7)
     line = Line(env, beats[0])

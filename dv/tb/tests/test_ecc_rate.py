@@ -8,22 +8,27 @@ from cocotb.triggers import RisingEdge
 from model.sample import SAMPLE_GRAD, SAMPLE_LOD
 from model.texture import MIP_LINEAR, MIP_NONE, RGBA8, Descriptor, Sampler, element_address
 from tmu_env.env import start_env
+from tmu_env.error_counts import CreditWatch, check_error_counters
 from tmu_env.inject import (
     BANKS,
+    DATA_BITS,
+    WORD_BITS,
     CNT_DATA_DBE,
     CNT_DATA_SBE,
     CNT_REFETCH,
     RECOVERY_LIMIT,
     REFETCH_ID,
     TIMING,
-    DataStore,
     RateInjector,
     counters,
+    store_word,
 )
 from tmu_env.mmu import PAGE_64K
+from tmu_env.store_writes import STEP_WRITES, StepDataStore
 from tmu_env.stimulus import warp
 
 WARPS = 5000
+MIN_WARPS = 2000
 # share of warps on tiles never read before, the rest reread the tiles of a small pool
 NEW_SHARE = 0.2
 POOL = 32
@@ -31,6 +36,14 @@ MIN_DETECTIONS = 20
 # warps handed to the shader ahead of the one being accepted, so it never waits for stimulus
 AHEAD = 6
 WARP_SLOTS = 32
+# per 64-bit word read, from the requirements
+SINGLE_RATE = 1e-3
+DOUBLE_RATE = 1e-4
+# Warps without injection before and after the measured ones. Every error is then
+# detected after the shader has filled every slot, and the slots stay full until the
+# last affected warp is done.
+WARM_WARPS = WARP_SLOTS + 2 * AHEAD
+TAIL_WARPS = 2 * WARP_SLOTS
 
 
 def tile_quad(desc, tile, trilinear):
@@ -82,11 +95,31 @@ def held_slots(store, line, least=BANKS - 2):
     return sorted(slot for slot, count in banks.items() if count >= least)
 
 
-def inject_words(injector, line, words, dirty):
+def stored_error(store, slot, bank, word, line):
+    """The data bits in which a store word differs from the line's bytes."""
+    value = store.word_value(bank, slot)
+    if value is None:
+        return None
+    return ((value >> (WORD_BITS * word)) & ((1 << DATA_BITS) - 1)) ^ store.bank_words(line, bank)[word]
+
+
+def restore(injector, slot, bank, word, error):
+    """Takes an injected error out of a store word, unless a fill has rewritten the word since."""
+    bits, number, line = error
+    mask = sum(1 << bit for bit in bits)
+    found = stored_error(injector.store, slot, bank, word, line)
+    if found == mask:
+        STEP_WRITES.flip(store_word(injector.dut, bank, slot), [WORD_BITS * word + bit for bit in bits])
+    injector.note("restore" if found == mask else f"gone ({found:#x})", number, line, slot, bank, word, bits)
+
+
+def inject_words(injector, line, words, dirty, number):
     """Draws for each word the quad reads of a resident line, returns the number of double-bit errors.
 
-    A word that still holds an earlier error is left alone, because two single-bit
-    errors in one word would make a double-bit error the rate does not ask for.
+    A single-bit error still in a word is taken out before a new error goes in,
+    because two errors in one word would make a double-bit error the rate does not
+    ask for. A double-bit error still waiting to be found is left alone, and so is
+    a line that has not landed yet.
     """
     slots = None
     doubles = 0
@@ -96,15 +129,59 @@ def inject_words(injector, line, words, dirty):
             continue
         if slots is None:
             slots = held_slots(injector.store, line)
-        slots = [slot for slot in slots if (slot, bank, word) not in dirty]
+        hit = False
         for slot in slots:
+            earlier = dirty.get((slot, bank, word))
+            if earlier is not None and len(earlier[0]) == 2:
+                continue
+            if earlier is not None:
+                restore(injector, slot, bank, word, dirty.pop((slot, bank, word)))
             injector.store.corrupt(bank, slot, word, bits)
-            dirty.add((slot, bank, word))
-        if slots:
+            injector.note("resident", number, line, slot, bank, word, bits)
+            dirty[(slot, bank, word)] = (bits, number, line)
+            hit = True
+        if hit:
             doubles += len(bits) == 2
             injector.singles += len(bits) == 1
             injector.doubles += len(bits) == 2
     return doubles
+
+
+def clear_read_singles(injector, dirty, warps):
+    """Takes out every single-bit error whose warp has all its results, so it is not read for the rest of the run."""
+    for key, error in list(dirty.items()):
+        bits, number, _ = error
+        if len(bits) == 1 and all(getattr(beat, "result", None) is not None for beat in warps[number]):
+            restore(injector, *key, dirty.pop(key))
+
+
+class CountingInjector(RateInjector):
+    """Counts every word drawn for and every error drawn, whether or not it could be injected."""
+
+    def __init__(self, dut, seed, clock):
+        super().__init__(dut, seed, single=SINGLE_RATE, double=DOUBLE_RATE)
+        self.store = StepDataStore(dut)
+        self.clock = clock
+        self.draws = 0
+        self.drawn = [0, 0]
+        # (cycle, event, warp number, line bytes, slot, bank, word, bits) of every injection and removal
+        self.events = []
+
+    def note(self, event, number, line, slot, bank, word, bits):
+        self.events.append((self.clock.now, event, number, line, slot, bank, word, tuple(bits)))
+
+    def draw(self):
+        self.draws += 1
+        bits = super().draw()
+        if bits is not None:
+            self.drawn[len(bits) - 1] += 1
+        return bits
+
+
+def rate_bound(count, draws, rate, sigmas=5):
+    """Whether count errors in draws independent draws fit the rate within the given standard deviations."""
+    mean = draws * rate
+    return abs(count - mean) <= sigmas * math.sqrt(mean * (1 - rate))
 
 
 class LandingInjector:
@@ -123,22 +200,23 @@ class LandingInjector:
         self.doubles = 0
         self.landed = 0
         self.double_lines = []
-        # (slot, bank, word) holding an injected error until a fill rewrites it
-        self.dirty = set()
+        # {(slot, bank, word): (bits, warp number, line bytes)} of the injected errors still in the store
+        self.dirty = {}
 
-    def add(self, line, va, words):
+    def add(self, line, va, words, number):
         for half in range(2):
             key = (half, int.from_bytes(bytes(line[64 * half : 64 * half + 64]), "little"))
-            self.waiting[key] = (va, [(bank, word) for bank, word in sorted(words) if bank // 4 == half])
+            self.waiting[key] = (va, [(bank, word) for bank, word in sorted(words) if bank // 4 == half], number, line)
 
     def draw_half(self, slot, half, line):
-        va, words = line
+        va, words, number, data = line
         for bank, word in words:
             bits = self.injector.draw()
             if bits is None:
                 continue
             self.injector.store.corrupt(bank, slot, word, bits)
-            self.dirty.add((slot, bank, word))
+            self.injector.note("landing", number, data, slot, bank, word, bits)
+            self.dirty[(slot, bank, word)] = (bits, number, data)
             if len(bits) == 2:
                 self.doubles += 1
                 self.double_lines.append(va)
@@ -156,7 +234,9 @@ class LandingInjector:
                 continue
             half = int(self.port.fill_half.value)
             slot = int(self.port.fill_slot.value)
-            self.dirty -= {(slot, bank, word) for bank in range(4 * half, 4 * half + 4) for word in range(2)}
+            for bank in range(4 * half, 4 * half + 4):
+                for word in range(2):
+                    self.dirty.pop((slot, bank, word), None)
             if not self.waiting:
                 continue
             key = (half, int(self.port.fill_data.value))
@@ -165,6 +245,15 @@ class LandingInjector:
             if line is not None:
                 self.landed += 1
                 due.append((slot, half, line))
+
+
+def refetch_lines(env):
+    """{line PA: refetch AR cycles}."""
+    lines = {}
+    for cycle, arid, addr, _ in env.memory.ar_log:
+        if arid == REFETCH_ID:
+            lines.setdefault(addr, []).append(cycle)
+    return lines
 
 
 def recoveries(env, warps):
@@ -223,7 +312,9 @@ async def test_data_error_rate(dut):
         Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR),
     ]
     env = await start_env(dut, [desc], samplers, seed=206, page=PAGE_64K, **TIMING)
-    injector = RateInjector(dut, 207)
+    watch = CreditWatch(dut, env.clock)
+    watch.start()
+    injector = CountingInjector(dut, 207, env.clock)
     landing = LandingInjector(dut, injector)
     cocotb.start_soon(landing.run())
     fresh = list(range((desc.width // 8) * (desc.height // 4)))
@@ -234,17 +325,20 @@ async def test_data_error_rate(dut):
     pool = [fresh.pop() for _ in range(POOL)]
     warps = []
     new_warps = 0
-    for number in range(WARPS):
+    total = WARM_WARPS + WARPS + TAIL_WARPS
+    for number in range(total):
         if number >= AHEAD:
             await wait_accepted(dut, warps[number - AHEAD])
-        fill = number < POOL // 8 or (rng.random() < NEW_SHARE and len(fresh) >= 8)
+        clear_read_singles(injector, landing.dirty, warps)
+        measured = WARM_WARPS <= number < WARM_WARPS + WARPS
+        fill = number < POOL // 8 or (measured and rng.random() < NEW_SHARE and len(fresh) >= 8)
         if number < POOL // 8:
             tiles = pool[8 * number : 8 * number + 8]
         elif fill:
             tiles = [fresh.pop() for _ in range(8)]
         else:
             tiles = rng.sample(pool, 8)
-        new_warps += int(fill)
+        new_warps += int(fill and measured)
         kinds = [rng.random() < 0.5 for _ in tiles]
         beats = warp(number % 64, [tile_quad(desc, tile, trilinear) for tile, trilinear in zip(tiles, kinds)])
         for beat, tile, trilinear in zip(beats, tiles, kinds):
@@ -254,40 +348,94 @@ async def test_data_error_rate(dut):
             for va in lines:
                 data = bytes(env.memory.read(env.mmu.translate(va), 128))
                 if va in seen:
-                    if inject_words(injector, data, words[va], landing.dirty):
+                    if measured and inject_words(injector, data, words[va], landing.dirty, number):
                         resident_doubles.append(va)
                 else:
-                    landing.add(data, va, words[va])
+                    if measured:
+                        landing.add(data, va, words[va], number)
                     seen.add(va)
         env.send_warp(beats)
         warps.append(beats)
     await env.wait_done(400000)
+    watch.stop()
+    wrong = len(env.scoreboard.errors)
+    print(f"METRIC error_rate_wrong_results={wrong}")
     env.check()
+    assert wrong == 0 and env.scoreboard.checked == 8 * total, (
+        f"{wrong} wrong results, {env.scoreboard.checked} results checked for {8 * total} beats"
+    )
 
+    # DATA_SBE, DATA_DBE and REFETCH are checked against the injections below, and no other counter may move
     sbe, dbe, refetch = await counters(env, CNT_DATA_SBE, CNT_DATA_DBE, CNT_REFETCH)
+    await check_error_counters(env, {CNT_DATA_SBE: sbe, CNT_DATA_DBE: dbe, CNT_REFETCH: refetch}, "streaming run:")
     times = recoveries(env, warps)
     worst = max((time for _, _, time in times), default=0)
     loads = [in_flight(warps, detection) for detection, _, _ in times]
     first = min(beats[0].accepted_cycle for beats in warps) + 1
     last = max(beat.result.cycle for beats in warps for beat in beats)
+    singles, doubles = injector.singles + landing.singles, injector.doubles + landing.doubles
     dut._log.info(
-        f"{WARPS} warps ({new_warps} on new tiles) in {last - first + 1} cycles, {landing.landed} halves of new lines"
-        f" drawn for, single/double injections {injector.singles}/{injector.doubles} into resident lines and"
-        f" {landing.singles}/{landing.doubles} into new lines, DATA_SBE {sbe}, DATA_DBE {dbe}, REFETCH {refetch},"
-        f" {len(times)} refetch ARs, warps in flight at detection {min(loads, default=0)} to {max(loads, default=0)}"
+        f"{WARM_WARPS} + {WARPS} + {TAIL_WARPS} warps ({new_warps} measured on new tiles) in {last - first + 1} cycles,"
+        f" {landing.landed} halves of new lines drawn for, single/double injections {injector.singles}/{injector.doubles}"
+        f" into resident lines and {landing.singles}/{landing.doubles} into new lines, DATA_SBE {sbe}, DATA_DBE {dbe},"
+        f" REFETCH {refetch}, {len(times)} refetch ARs, warps in flight at detection {min(loads, default=0)} to"
+        f" {max(loads, default=0)}"
+    )
+    dut._log.info(
+        f"{injector.draws} word reads drawn for, errors drawn {injector.drawn[0]} single and {injector.drawn[1]} double,"
+        f" injected {singles} single and {doubles} double (an error drawn for a line not yet in the store, or for"
+        f" a word that still holds one, is not injected)"
     )
     dut._log.info(f"recoveries (detection, warp, cycles): {times}")
     refetched = {env.line_va(addr) for _, arid, addr, _ in env.memory.ar_log if arid == REFETCH_ID}
+    by_line = {}
+    for event in injector.events:
+        by_line.setdefault(event[3], []).append(event)
+    for pa, cycles in refetch_lines(env).items():
+        data = bytes(env.memory.read(pa, 128))
+        events = by_line.get(data, [])
+        injected = [event for event in events if len(event[7]) == 2 and event[1] in ("resident", "landing")]
+        if len(cycles) > len(injected):
+            dut._log.info(
+                f"line PA {pa:#x} refetched at {cycles} with {len(injected)} double-bit injections, its events"
+                f" (cycle, event, warp, slot, bank, word, bits): {[event[:3] + event[4:] for event in events]}"
+            )
     dut._log.info(
         f"double-bit injections followed by a refetch of their line: {sum(va in refetched for va in resident_doubles)}"
         f" of {len(resident_doubles)} resident, {sum(va in refetched for va in landing.double_lines)}"
         f" of {len(landing.double_lines)} new"
     )
+
+    # the measurement's conditions: every error found with every slot filled, and no idle credit until its warp is done
+    ramp = warps[WARP_SLOTS - 1][0].accepted_cycle + 1
+    early = [(detection, number) for detection, number, _ in times if detection <= ramp]
+    idle = {
+        (detection, number): watch.idle_in(detection, detection + time - 1)
+        for detection, number, time in times
+        if watch.idle_in(detection, detection + time - 1)
+    }
+    dut._log.info(
+        f"slots first full at cycle {ramp}, {len(watch.idle)} cycles in the run with a request credit idle,"
+        f" at most {watch.most_unspent} credits unspent at once"
+    )
     dut._log.info(f"METRIC max_error_recovery_from_detection={worst} ({len(times)} detections, limit {RECOVERY_LIMIT})")
     print(f"METRIC max_error_recovery_from_detection={worst}")
     print(f"METRIC detected_double_bit_errors={dbe}")
+    print(f"METRIC error_rate_word_reads={injector.draws}")
+    assert (injector.single, injector.double) == (SINGLE_RATE, DOUBLE_RATE)
+    assert WARPS >= MIN_WARPS
+    for name, count in (("single", injector.drawn[0]), ("double", injector.drawn[1])):
+        rate = SINGLE_RATE if name == "single" else DOUBLE_RATE
+        assert rate_bound(count, injector.draws, rate), f"{count} {name}-bit errors drawn in {injector.draws} reads"
+    for name, count, rate in (("single", singles, SINGLE_RATE), ("double", doubles, DOUBLE_RATE)):
+        assert rate_bound(count, injector.draws, rate, sigmas=4), f"{count} {name}-bit errors injected in {injector.draws} reads"
     assert dbe >= MIN_DETECTIONS, f"{dbe} double-bit errors detected, the run needs at least {MIN_DETECTIONS}"
+    assert dbe <= doubles, f"DATA_DBE {dbe} with {doubles} double-bit errors injected"
+    assert sbe > 0 or singles == 0, f"DATA_SBE {sbe} with {singles} single-bit errors injected"
+    assert refetch == dbe, f"REFETCH {refetch}, DATA_DBE {dbe}: every detection here must refetch its line"
     assert len(times) == refetch, f"{len(times)} refetch ARs, REFETCH counts {refetch}"
+    assert not early, f"errors detected before every slot was filled (detection, warp): {early}"
+    assert not idle, f"the shader left a request credit idle while an affected warp was measured: {idle}"
     assert worst <= RECOVERY_LIMIT, f"an affected warp took {worst} cycles from detection"
 
 
@@ -306,7 +454,7 @@ async def test_anisotropic_recovery(dut):
     desc = Descriptor(fmt=RGBA8, width=256, height=256, levels=4)
     sampler = Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_LINEAR, max_aniso=16)
     env = await start_env(dut, [desc], [sampler], seed=208, page=PAGE_64K, **dict(TIMING, watchdog_cycles=20000))
-    store = DataStore(dut)
+    store = StepDataStore(dut)
     shared = [anisotropic_quad(desc, 40 + 2 * n, 40 + n) for n in range(8)]
     # the lines of the shared quads are brought in first, so the stream runs on resident lines
     env.send_warp(warp(0, shared))
@@ -358,6 +506,8 @@ async def test_anisotropic_recovery(dut):
     dut._log.info(f"METRIC aniso_recovery_two_errors={two} (reported, not bounded by {RECOVERY_LIMIT})")
     print(f"METRIC aniso_recovery_one_error={one}")
     print(f"METRIC aniso_recovery_two_errors={two}")
+    # each target line fails on its first read only, because its refetch lands clean
+    await check_error_counters(env, {CNT_DATA_DBE: len(targets), CNT_REFETCH: len(targets)}, "anisotropic run:")
     assert one is not None, f"no refetch was traced to warp {singles}: {times}"
     assert min(loads) >= WARP_SLOTS - 1, f"warps in flight at the detections {loads}, the case needs every slot busy"
     assert two is not None and len(by_warp[doubles]) == 2, f"warp {doubles} should have two detections: {times}"
