@@ -384,7 +384,7 @@ async def test_data_error_rate(dut):
     dut._log.info(
         f"{injector.draws} word reads drawn for, errors drawn {injector.drawn[0]} single and {injector.drawn[1]} double,"
         f" injected {singles} single and {doubles} double (an error drawn for a line not yet in the store, or for"
-        f" a word that still holds one, is not injected)"
+        f" a word whose double-bit error is still unfound, is not injected)"
     )
     dut._log.info(f"recoveries (detection, warp, cycles): {times}")
     refetched = {env.line_va(addr) for _, arid, addr, _ in env.memory.ar_log if arid == REFETCH_ID}
