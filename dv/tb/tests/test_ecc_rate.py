@@ -110,7 +110,7 @@ def restore(injector, slot, bank, word, error):
     found = stored_error(injector.store, slot, bank, word, line)
     if found == mask:
         STEP_WRITES.flip(store_word(injector.dut, bank, slot), [WORD_BITS * word + bit for bit in bits])
-    injector.note("restore" if found == mask else f"gone ({found:#x})", number, line, slot, bank, word, bits)
+    injector.note("restore" if found == mask else "gone", number, line, slot, bank, word, bits)
 
 
 def inject_words(injector, line, words, dirty, number):
