@@ -812,7 +812,9 @@ then carried out as described under fault parking.
    * - 0
      - DATA_SBE
      - corrected 64-bit data-store word read for a footprint FIFO entry that
-       retires with its data (up to 16 per entry)
+       retires with its data. The data store reads and checks both words of
+       every bank row the entry uses, so a corrected word that holds none of
+       the entry's texels counts too (up to 16 per entry)
    * - 1
      - DATA_DBE
      - footprint FIFO head check that found one or more uncorrectable

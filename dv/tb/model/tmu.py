@@ -238,7 +238,7 @@ class CacheCounters:
 
     Every pass looks each of its lines up once, which holds when no pass splits a line
     over two sub-passes. A word with a single-bit error counts once for every pass
-    that reads it.
+    that reads its bank row.
     """
 
     def __init__(self, resident=()):
@@ -256,5 +256,7 @@ class CacheCounters:
                 else:
                     self.misses += 1
                     self.resident.add(line)
+        # The data store reads and checks both words of every bank row a pass uses
         for words in pass_words(prediction):
-            self.single_bit += len(words & self.corrected)
+            rows = {(line, bank, word) for line, bank, _ in words for word in (0, 1)}
+            self.single_bit += len(rows & self.corrected)
