@@ -11,6 +11,7 @@ rtl/lib/abt_secded_dec.sv
 rtl/lib/abt_ram_1r1w.sv
 rtl/lib/abt_skid.sv
 rtl/lib/abt_fifo.sv
+rtl/lib/abt_reg_copies.sv
 rtl/units/abt_tag_bank.sv
 rtl/units/abt_tag.sv
 rtl/units/abt_fpfifo.sv
@@ -22,5 +23,6 @@ rtl/units/abt_data_pass.sv
 rtl/units/abt_data.sv
 rtl/chk/abt_tag_chk.sv
 rtl/chk/abt_fpfifo_chk.sv
+rtl/chk/abt_reg_copies_chk.sv
 rtl/chk/abt_data_chk.sv
 rtl/chk/abt_data_store_chk.sv
