@@ -20,6 +20,7 @@ module abt_tag_chk
     input logic                                      drain,
     input logic                                      fifo_empty,
     input logic                                      inval_done,
+    input logic        [TAG_BANKS-1:0]               resolved,
     input logic        [TAG_BANKS-1:0][TAG_WAYS-1:0] set_hit,
     input logic        [TAG_BANKS-1:0]               bank_lookup,
     input logic        [TAG_BANKS-1:0]               release_count_zero
@@ -76,6 +77,10 @@ module abt_tag_chk
   a_clear_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       clear |-> (drain && fifo_empty && !entry_valid && !alloc_valid && bank_lookup == '0));
+  // The clear took back the references of a sub-pass caught in the lookup stage, so it
+  // makes every lookup again
+  a_clear_lookup_again :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> (resolved == '0));
   a_drain_no_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) drain |-> (bank_lookup == '0));
   a_done_pulse :
@@ -101,6 +106,7 @@ bind abt_tag abt_tag_chk u_chk (
     .drain(drain_q),
     .fifo_empty(fifo_empty),
     .inval_done(ctrl.texel_inval_done),
+    .resolved(resolved_q),
     .set_hit({
       g_bank[3].u_bank.set_hit,
       g_bank[2].u_bank.set_hit,
