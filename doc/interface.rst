@@ -2077,6 +2077,14 @@ lookups made gets its references back through the clear and makes all its
 lookups again from the cycle after, so a line it had allocated is fetched
 again. INVALIDATE.TEXEL_CACHE reads 0 only after the clear.
 
+Only the sub-pass in the lookup stage repeats its lookups. The earlier
+sub-passes of its pass have already retired from the FIFO, and the status they
+found goes into the pass as for any other quad. For example, a pass whose two
+lines use the same data banks is split into two sub-passes. When the first
+line's fill ends in a bus error before the clear point and the second
+sub-pass waits on a locked set, the quad returns BUS_ERROR, and the clear
+fetches neither line again for it.
+
 Because lookups stop before the clear point and the clear point needs an empty
 FIFO and no PENDING line, a clear never meets a lookup, an allocation, a
 reference release, a state update or a refetch in the same cycle. A lookup
