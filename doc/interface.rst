@@ -867,8 +867,9 @@ then carried out as described under fault parking.
      - REFETCH
      - line refetch that marked its line PENDING (a refetch that loses its
        own request word before that is not counted). Only a double-bit error
-       or a bad state found by a head check starts a refetch, so REFETCH never
-       exceeds DATA_DBE plus STATE_PARITY
+       or a bad state found by a head check starts a refetch that fetches, and
+       a translation-faulted ERROR line with a bad tag starts one that closes
+       with the data flag (see the refetch causes)
    * - 13
      - META_ERROR
      - line whose reference count is first found uncorrectable since the last
@@ -2000,21 +2001,27 @@ later quad that reads it can refetch it again. A quad whose refetch ends in a
 bus error returns BUS_ERROR, and one whose translation faults on a retranslated
 refetch is a faulted quad.
 
-A refetch has exactly two causes, a double-bit error in a word of the head
-entry and a bad state parity on one of its lines. A bad state is refetched
+A refetch that fetches has exactly two causes, a double-bit error in a word
+of the head entry and a bad state parity on one of its lines. A bad state is refetched
 whatever the line's state was meant to be, so an ERROR line whose state parity
 goes bad is fetched again and its quads return OK if the memory now answers
 OKAY, and a line whose walk faulted is translated again. Each detection
 counts DATA_DBE or STATE_PARITY, and each refetch that marks its line PENDING
 counts REFETCH.
 
-A bad tag parity is never a cause. A refetch rewrites the data and the state
-but not the tag, so it could not repair the tag, and every quad that holds the
-line would only spend its two refetches on it. The head check therefore takes
-a line with good state and good data as it stands even when its tag parity is
-bad: a READY line is read, and an ERROR line gives its quads their error
-status. The bad way is found by the next lookup of its set, which counts
-TAG_PARITY and misses. The head check itself counts TAG_PARITY only when a
+A bad tag parity is never a cause of a fetch. A refetch rewrites the data and
+the state but not the tag, so it could not repair the tag, and every quad that
+holds the line would only spend its two refetches on it. The head check
+therefore takes a line with good state and good data as it stands even when
+its tag parity is bad: a READY line is read, and a bus-error line gives its
+quads BUS_ERROR (its record was written when its fill closed). A line whose
+walk faulted is the exception, because its warp would be parked under a page
+that the bad tag cannot give. The head check hands it to the refetch entry,
+which does not translate a bad tag, so the entry marks the line PENDING and,
+as the walk left no recorded PA, closes it with the data flag. Its
+quads return DATA_ERROR with a FAULT_DATA record of address zero, and the case
+counts TAG_PARITY and REFETCH once per head check. The bad way is found by the
+next lookup of its set, which counts TAG_PARITY and misses. The head check itself counts TAG_PARITY only when a
 failing check (a double-bit error or a bad state) needs the tag, to translate
 its refetch again or to name the line in a record.
 
@@ -2037,7 +2044,10 @@ its refetch again or to name the line in a record.
    * - third detection on one entry
      - none, the entry retires
      - DATA_DBE or STATE_PARITY
-   * - bad tag parity alone, on any line
+   * - bad tag parity on an ERROR line whose walk faulted
+     - none: the refetch entry closes the line with the data flag
+     - TAG_PARITY, REFETCH
+   * - bad tag parity on any other line
      - none
      - none
 

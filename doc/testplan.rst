@@ -389,6 +389,7 @@ by the scoreboard.
        the line also reads a new line of a set whose 16 resident ways have
        uncorrectable counts, so it waits at the tag stage with its allocation
        made, and the clear point follows the state update by a few cycles.
+       The two lines use different data banks, so the pass is one sub-pass.
    * - ``test_invalidate_hits_on_set``
      - The same write, while the quad that allocated the line waits in the
        footprint FIFO and three warps hit six resident lines of the line's

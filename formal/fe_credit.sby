@@ -1,7 +1,7 @@
 # Request and result credits, full proof
 [options]
 mode prove
-depth 1
+depth 2
 
 [engines]
 smtbmc yices

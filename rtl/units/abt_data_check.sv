@@ -135,8 +135,11 @@ module abt_data_check
       bank_double[bank] = check_q.bank_read[bank] && |check_double_q[bank];
     end
 
-    // An ERROR line whose fault needs the VA cannot use a bad tag
-    tag_refetch = check_q.line_tag_bad & check_q.line_error & ~check_q.line_data_error;
+    // A translation fault parks its warp under the line's page, which a bad tag cannot give,
+    // so that line goes to the refetch entry, which ends it with the data flag. A bus error's
+    // record was written when its fill closed, so its line is taken as it stands.
+    tag_refetch = check_q.line_tag_bad & check_q.line_error & check_q.line_xlate
+                  & ~check_q.line_data_error;
 
     fail = |check_q.line_bad || |bank_double || |tag_refetch;
     fail_line = '0;

@@ -759,11 +759,13 @@ class Soak:
         where = f"checkpoint {self.tally['checkpoints']} at cycle {env.clock.now}"
         if wrong:
             self.findings.append(f"{where}: ERR_COUNT n: (read, expected) {wrong}")
-        # only a double-bit error or a bad state starts a refetch, and every refetch AR was counted before it went out
+        # a double-bit error or a bad state starts a refetch, and so does a translation-faulted line with a bad
+        # tag, which closes with the data flag; every refetch AR was counted before it went out
         detections = counts[CNT_DATA_DBE] + counts[CNT_STATE_PARITY]
         refetches = counts[CNT_REFETCH]
         ars = [(cycle, hex(addr)) for cycle, arid, addr, _ in env.memory.ar_log if arid == 0x80 and cycle >= epoch["cycle"]]
-        if not (len(ars) <= refetches <= detections and (refetches > 0 or detections == 0)):
+        bound = detections + counts[CNT_TAG_PARITY]
+        if not (len(ars) <= refetches <= bound and (refetches > 0 or detections == 0)):
             self.findings.append(
                 f"{where}: REFETCH {refetches} for {counts[CNT_DATA_DBE]} DATA_DBE and"
                 f" {counts[CNT_STATE_PARITY]} STATE_PARITY, refetch AR (cycle, PA) {ars}, state flips at {self.state_flip_log},"

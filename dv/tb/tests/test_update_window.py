@@ -70,8 +70,13 @@ def tile_quad(desc, tile):
 
 
 def pair_quad(desc, first, second):
-    """Lanes 0 and 1 on the line of tile first, lanes 2 and 3 on the line of tile second."""
-    s = [(8 * first[0] + 2.5) / desc.width] * 2 + [(8 * second[0] + 2.5) / desc.width] * 2
+    """Lanes 0 and 1 on the line of tile first, lanes 2 and 3 on the line of tile second.
+
+    The second pair sits two texel columns further into its tile, so the two lines use different
+    data banks and the pass stays one sub-pass. At the same position both would need banks 3 and 5,
+    the pass would split, and the first sub-pass would read the first line before the clear point.
+    """
+    s = [(8 * first[0] + 2.5) / desc.width] * 2 + [(8 * second[0] + 4.5) / desc.width] * 2
     t = [(4 * first[1] + 1.5) / desc.height] * 2 + [(4 * second[1] + 1.5) / desc.height] * 2
     return dict(op=SAMPLE_LOD, s=s, t=t)
 
