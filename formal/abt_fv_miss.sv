@@ -263,6 +263,8 @@ module abt_fv_miss
   localparam logic [2:0] REFETCH_DATA = 3'd6;
   localparam logic [2:0] REFETCH_CLOSE = 3'd7;
   localparam logic [1:0] CLOSE_IDLE = 2'd0;
+  localparam logic [1:0] CLOSE_KIND_BUS = 2'd1;
+  localparam logic [1:0] REFETCH_KIND_BUS = 2'd1;
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned PLACE_W = 3;
 
@@ -278,6 +280,9 @@ module abt_fv_miss
   logic [    PLACE_W-1:0] refetch_places;
   logic                   refetch_first;
   logic                   refetch_last;
+  logic                   refetch_closing;
+  logic                   watch_queued;
+  logic                   refetch_queued;
 
   // Write pointer of a three-entry queue
   function automatic logic [1:0] queue_end(input logic [1:0] read_ptr, input logic [1:0] count);
@@ -325,6 +330,12 @@ module abt_fv_miss
     refetch_last = dut.u_route.valid_q && (dut.u_route.id_q == ARID_REFETCH) && dut.u_route.last_q;
     refetch_places = PLACE_W'(dut.u_ar.ar_valid_q && (dut.u_ar.ar_id_q == ARID_REFETCH))
                      + PLACE_W'(open_q[ARID_REFETCH]) + PLACE_W'(refetch_last);
+    refetch_closing = (dut.u_close.state_q != CLOSE_IDLE)
+                      && (dut.u_close.entry == 8'(FILL_ENTRIES));
+
+    // Marks of the bus close queue
+    watch_queued = dut.u_close.queued_q[watch_entry];
+    refetch_queued = dut.u_close.queued_q[FILL_ENTRIES];
   end
 
   // Invariants that make the properties inductive
@@ -381,6 +392,17 @@ module abt_fv_miss
       end
       if (closing) begin
         assert (watch_state == ENTRY_CLOSE);
+      end
+
+      // A candidate is marked queued only while it waits in CLOSE for a bus error and is not
+      // under close
+      if (watch_queued) begin
+        assert ((watch_state == ENTRY_CLOSE)
+                && (dut.entry_close_kind_q[watch_entry] == CLOSE_KIND_BUS) && !closing);
+      end
+      if (refetch_queued) begin
+        assert ((refetch_state == REFETCH_CLOSE) && (dut.u_refetch.kind_q == REFETCH_KIND_BUS)
+                && !refetch_closing);
       end
 
       // Refetch entry

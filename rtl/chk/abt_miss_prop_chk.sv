@@ -1,27 +1,45 @@
-// Life of the fill entries and the ARIDs they own, and the fairness of the close pick, as in
-// the miss table proofs
+// Life of the fill entries and the ARIDs they own, the bus close queue, and the order and
+// fairness of the close pick, as in the miss table proofs
 module abt_miss_prop_chk
   import abt_pkg::*;
   import abt_miss_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    alloc_fire,
-    input logic [     ENTRY_W-1:0] alloc_entry,
-    input logic [FILL_ENTRIES-1:0] entry_free,
-    input logic                    fill_freed,
-    input logic [     ENTRY_W-1:0] fill_entry,
-    input logic                    close_freed,
-    input logic [     ENTRY_W-1:0] close_entry,
-    input logic                    ar_fire,
-    input logic [    AXI_ID_W-1:0] ar_id,
-    input logic                    r_fire,
-    input logic [    AXI_ID_W-1:0] r_id,
-    input logic                    r_last,
-    input logic [FILL_ENTRIES-1:0] entry_closing,
-    input logic                    close_start,
-    input logic [     ENTRY_W-1:0] close_start_entry
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      alloc_fire,
+    input logic [       ENTRY_W-1:0] alloc_entry,
+    input logic [  FILL_ENTRIES-1:0] entry_free,
+    input logic                      fill_freed,
+    input logic [       ENTRY_W-1:0] fill_entry,
+    input logic                      close_freed,
+    input logic [       ENTRY_W-1:0] close_entry,
+    input logic                      ar_fire,
+    input logic [      AXI_ID_W-1:0] ar_id,
+    input logic                      r_fire,
+    input logic [      AXI_ID_W-1:0] r_id,
+    input logic                      r_last,
+    input logic [  FILL_ENTRIES-1:0] entry_closing,
+    input logic                      close_start,
+    input logic [       ENTRY_W-1:0] close_start_entry,
+    input logic [    FILL_ENTRIES:0] close_request,
+    input logic [2*FILL_ENTRIES-1:0] close_kind,
+    input logic                      refetch_close_bus,
+    input logic                      close_busy,
+    input logic [         ENTRY_W:0] close_entry_any,
+    input logic                      close_take,
+    input logic [         ENTRY_W:0] close_take_entry,
+    input logic                      close_take_queue,
+    input logic                      bus_close,
+    input logic [         ENTRY_W:0] bus_close_entry,
+    input logic                      queue_ready,
+    input logic [    FILL_ENTRIES:0] queued,
+    input logic [         ENTRY_W:0] queue_count,
+    input logic [         ENTRY_W:0] queue_read_ptr,
+    input logic [         ENTRY_W:0] queue_storage    [FILL_ENTRIES+1]
 );
+  localparam int unsigned CANDIDATES = FILL_ENTRIES + 1;
+  localparam logic [1:0] CLOSE_KIND_BUS = 2'd1;
+
   logic [FILL_ENTRIES-1:0] live_q;
   logic [FILL_ENTRIES-1:0] burst_open_q;
   logic [FILL_ENTRIES-1:0] issued_q;
@@ -144,6 +162,100 @@ module abt_miss_prop_chk
 
   a_close_fair :
   assert property (@(posedge clk) disable iff (!rst_n) close_overtaken == '0);
+
+  // Bus close queue. A candidate (a fill entry, or the refetch as candidate 128) is closing for a
+  // bus error from the edge its burst's last beat ends it until its close is done. It is queued
+  // from that edge until the engine takes it, and it is held in one place of the queue exactly
+  // while it is queued. The proofs state these for the watched entry and the refetch, and as the
+  // watched entry is any entry they hold for all; the count and the room follow from them.
+  logic [CANDIDATES-1:0] bus_closing;
+  logic [CANDIDATES-1:0] under_close;
+  logic [CANDIDATES-1:0] held_once;
+  logic [CANDIDATES-1:0] held_twice;
+  logic                  slot_range_bad;
+  logic [   ENTRY_W+1:0] queue_index;
+  logic [     ENTRY_W:0] slot;
+
+  always_comb begin
+    for (int e = 0; e < FILL_ENTRIES; e++) begin
+      bus_closing[e] = close_request[e] && (close_kind[2*(FILL_ENTRIES-1-e)+:2] == CLOSE_KIND_BUS);
+    end
+    bus_closing[FILL_ENTRIES] = close_request[FILL_ENTRIES] && refetch_close_bus;
+    under_close = '0;
+    if (close_busy && (close_entry_any <= (ENTRY_W + 1)'(FILL_ENTRIES))) begin
+      under_close[close_entry_any] = 1'b1;
+    end
+    held_once = '0;
+    held_twice = '0;
+    queue_index = '0;
+    slot = '0;
+    slot_range_bad = 1'b0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      if ((ENTRY_W + 1)'(i) < queue_count) begin
+        queue_index = (ENTRY_W + 2)'(queue_read_ptr) + (ENTRY_W + 2)'(i);
+        if (queue_index >= (ENTRY_W + 2)'(CANDIDATES)) begin
+          queue_index = queue_index - (ENTRY_W + 2)'(CANDIDATES);
+        end
+        slot = queue_storage[(ENTRY_W+1)'(queue_index)];
+        if (slot > (ENTRY_W + 1)'(FILL_ENTRIES)) begin
+          slot_range_bad = 1'b1;
+        end else begin
+          held_twice[slot] = held_twice[slot] || held_once[slot];
+          held_once[slot]  = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_close_queue_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_range_bad);
+  a_close_queue_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) held_twice == '0);
+  a_close_queue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_once == queued);
+  a_close_queue_state :
+  assert property (@(posedge clk) disable iff (!rst_n) (queued & ~bus_closing) == '0);
+  a_close_queue_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (queued & under_close) == '0);
+  a_close_queue_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) (bus_closing & ~queued & ~under_close) == '0);
+  a_close_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) (ENTRY_W + 1)'($countones(
+      queued
+  )) == queue_count);
+  a_close_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_close |-> (queue_ready && !queued[bus_close_entry]));
+
+  // Bus closes start in the order their bursts ended: each candidate takes a stamp as it is
+  // queued, and the engine takes no queued candidate while an older one waits
+  logic [31:0] stamp_now_q;
+  logic [31:0] stamp_q      [CANDIDATES];
+  logic        order_broken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_now_q <= '0;
+    end else begin
+      stamp_now_q <= stamp_now_q + 32'(bus_close);
+      if (bus_close) begin
+        stamp_q[bus_close_entry] <= stamp_now_q;
+      end
+    end
+  end
+
+  always_comb begin
+    order_broken = close_take && !close_take_queue && queued[close_take_entry];
+    if (close_take && close_take_queue) begin
+      for (int e = 0; e < CANDIDATES; e++) begin
+        if (queued[e] && (stamp_q[e] < stamp_q[close_take_entry])) begin
+          order_broken = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_close_bus_order :
+  assert property (@(posedge clk) disable iff (!rst_n) close_take |-> !order_broken);
 endmodule
 
 bind abt_miss abt_miss_prop_chk u_prop_chk (
@@ -163,5 +275,20 @@ bind abt_miss abt_miss_prop_chk u_prop_chk (
     .r_last(m_axi_rlast),
     .entry_closing(entry_close[FILL_ENTRIES-1:0]),
     .close_start(close_word_read),
-    .close_start_entry(close_word_entry)
+    .close_start_entry(close_word_entry),
+    .close_request(entry_close),
+    .close_kind({>>{entry_close_kind_q}}),
+    .refetch_close_bus(refetch_close_bus),
+    .close_busy(u_close.state_q != 2'd0),
+    .close_entry_any(close_entry),
+    .close_take(u_close.start),
+    .close_take_entry(u_close.pick),
+    .close_take_queue(u_close.take_queue),
+    .bus_close(close_bus),
+    .bus_close_entry(close_bus_entry),
+    .queue_ready(u_close.queue_ready),
+    .queued(u_close.queued_q),
+    .queue_count(u_close.queue_count),
+    .queue_read_ptr(u_close.u_queue.read_ptr),
+    .queue_storage(u_close.u_queue.storage)
 );

@@ -163,6 +163,8 @@ module abt_miss
   logic                                close_word_read;
   logic         [         ENTRY_W-1:0] close_word_entry;
   logic         [   CLOSE_INDEX_W-1:0] close_entry;
+  logic                                close_bus;
+  logic         [   CLOSE_INDEX_W-1:0] close_bus_entry;
   logic                                close_is_refetch;
   close_kind_e                         close_kind;
   logic         [      ECC_DATA_W-1:0] close_ref_data;
@@ -558,12 +560,18 @@ module abt_miss
 
   assign close_ref = close_ref_data[REF_W-1:0];
 
+  // A burst that ends with a bus error closes its entry, a fill or the refetch, at the next edge
+  assign close_bus = r_done && r_line_error;
+  assign close_bus_entry = r_refetch ? CLOSE_INDEX_W'(FILL_ENTRIES) : CLOSE_INDEX_W'(r_entry);
+
   abt_miss_close #(
       .ENTRIES(FILL_ENTRIES)
   ) u_close (
       .clk(clk),
       .rst_n(rst_n),
       .request(entry_close),
+      .bus_close(close_bus),
+      .bus_close_entry(close_bus_entry),
       .word_read(close_word_read),
       .word_entry(close_word_entry),
       .entry(close_entry),

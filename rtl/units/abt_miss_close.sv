@@ -1,9 +1,12 @@
 // Closes miss entries that end without a good fill. It takes one entry at a time, reads its
 // word, sets the line ERROR unless a bus error already did, and sends the fault record of a
 // bus error. A line closed for an uncorrectable entry carries the data flag, and the data store
-// makes the DATA record of each quad that reads it. The refetch entry is the candidate above
-// the fills and goes first, because the data store head waits on it. Fills are taken
-// round-robin, so entries that fault again at once cannot hold off an older one.
+// makes the DATA record of each quad that reads it. A burst that ends with a bus error puts its
+// entry, a fill or the refetch, into a queue at its last beat, so that the LINE_BUS records
+// leave in the order those beats arrived. A refetch closed for another reason goes first,
+// because the data store head waits on it. Other fills are picked round-robin, and the queue
+// head and that pick take turns, so entries that fault again at once cannot hold off an older
+// one and neither side can hold off the other.
 module abt_miss_close
   import abt_pkg::*;
 #(
@@ -14,6 +17,8 @@ module abt_miss_close
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                [    ENTRIES:0] request,
+    input  logic                                bus_close,
+    input  logic                [  INDEX_W-1:0] bus_close_entry,
     output logic                                word_read,
     output logic                [  ENTRY_W-1:0] word_entry,
     output logic                [  INDEX_W-1:0] entry,
@@ -33,36 +38,103 @@ module abt_miss_close
     output logic                                done,
     output logic                                meta_error
 );
+  localparam int unsigned QUEUE_DEPTH = ENTRIES + 1;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
   typedef enum logic [1:0] {
     CLOSE_IDLE   = 2'd0,
     CLOSE_DECODE = 2'd1,
     CLOSE_SEND   = 2'd2
   } close_state_e;
 
-  close_state_e               state_q;
-  logic                       found;
-  logic         [INDEX_W-1:0] pick;
-  logic         [ENTRY_W-1:0] fill_pick;
-  logic                       fill_found;
-  logic                       start;
-  logic                       kind_meta;
-  logic                       record_valid_q;
-  fault_rec_t                 record_q;
+  close_state_e                     state_q;
+  logic                             found;
+  logic         [      INDEX_W-1:0] pick;
+  logic         [      ENTRY_W-1:0] fill_pick;
+  logic                             fill_found;
+  logic         [        ENTRIES:0] queued_q;
+  logic                             queue_push;
+  logic                             queue_ready;
+  logic                             queue_valid;
+  logic         [      INDEX_W-1:0] queue_head;
+  logic                             head_live;
+  logic         [QUEUE_COUNT_W-1:0] queue_count;
+  logic                             queue_turn_q;
+  logic                             refetch_first;
+  logic                             take_queue;
+  logic                             take_fill;
+  logic                             start;
+  logic                             kind_meta;
+  logic                             record_valid_q;
+  fault_rec_t                       record_q;
 
+  // Bus closes in the order their last beats arrived. The queue has a place for every
+  // candidate, and an entry is queued only once, so it never refuses one.
+  assign queue_push = bus_close && queue_ready;
+
+  abt_fifo #(
+      .payload_t(logic [INDEX_W-1:0]),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(bus_close),
+      .in_ready(queue_ready),
+      .in_data(bus_close_entry),
+      .out_valid(queue_valid),
+      .out_ready((state_q == CLOSE_IDLE) && take_queue),
+      .out_data(queue_head),
+      .count(queue_count)
+  );
+
+  // Candidates in the queue, from their push until the engine takes them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else begin
+      for (int candidate = 0; candidate <= ENTRIES; candidate++) begin
+        if (queue_push && (bus_close_entry == INDEX_W'(candidate))) begin
+          queued_q[candidate] <= 1'b1;
+        end else if (start && take_queue && (queue_head == INDEX_W'(candidate))) begin
+          queued_q[candidate] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Other closing fills, round-robin
   abt_miss_pick #(
       .WIDTH (ENTRIES),
       .ROTATE(1'b1)
   ) u_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .request(request[ENTRIES-1:0]),
-      .take(start && !request[ENTRIES]),
+      .request(request[ENTRIES-1:0] & ~queued_q[ENTRIES-1:0]),
+      .take(start && take_fill),
       .found(fill_found),
       .index(fill_pick)
   );
 
-  assign found = fill_found || request[ENTRIES];
-  assign pick = request[ENTRIES] ? INDEX_W'(ENTRIES) : INDEX_W'(fill_pick);
+  // The queue head and the other fills take turns while both wait; a dropped head counts as the
+  // queue's turn
+  assign refetch_first = request[ENTRIES] && !queued_q[ENTRIES];
+  assign take_queue = !refetch_first && queue_valid && (!fill_found || !queue_turn_q);
+  assign take_fill = !refetch_first && !take_queue && fill_found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_turn_q <= 1'b0;
+    end else if ((state_q == CLOSE_IDLE) && (take_queue || take_fill)) begin
+      queue_turn_q <= take_queue;
+    end
+  end
+
+  // A queue head whose candidate is not marked queued is dropped without a close. That cannot
+  // happen, because a candidate is queued once and unmarked only as it is taken, but it keeps
+  // the engine from closing an entry on a queue word alone.
+  assign head_live = (queue_head <= INDEX_W'(ENTRIES)) && queued_q[queue_head];
+  assign found = refetch_first || (take_queue && head_live) || take_fill;
+  assign pick = refetch_first ? INDEX_W'(ENTRIES) : take_queue ? queue_head : INDEX_W'(fill_pick);
 
   assign start = (state_q == CLOSE_IDLE) && found;
   assign word_read = start && !pick[ENTRY_W];
@@ -127,4 +199,10 @@ module abt_miss_close
 
   assign fault_out.valid = record_valid_q;
   assign fault_out.data  = record_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The count is read by the checker and the proofs only
+  logic unused_count;
+  assign unused_count = ^queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 endmodule

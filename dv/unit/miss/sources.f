@@ -23,4 +23,5 @@ rtl/units/abt_miss.sv
 rtl/units/abt_utlb.sv
 rtl/chk/abt_miss_chk.sv
 rtl/chk/abt_miss_refetch_chk.sv
+rtl/chk/abt_miss_prop_chk.sv
 rtl/chk/abt_utlb_chk.sv

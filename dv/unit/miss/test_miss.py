@@ -89,6 +89,10 @@ class Bench:
         self.alloc_stalls = 0
         self.alloc_log = []
         self.beat_log = []
+        # Line VAs of the line bursts that ended with an error response, in the order their last
+        # beats arrived, and the cycles of those beats
+        self.failed_order = []
+        self.failed_cycles = []
         self.events = {CNT_BUS_ERROR: 0, CNT_REFETCH: 0, CNT_META_ERROR: 0}
         self.event_peak = dict.fromkeys(self.events, 0)
         self.rbeats = 0
@@ -262,6 +266,9 @@ class Bench:
                     if beat["sent"] == len(beat["data"]):
                         self.bursts.remove(beat)
                         self.open_ids.discard(beat["id"])
+                        if "va" in beat and any(r >= RESP_SLVERR for r in beat["resp"]):
+                            self.failed_order.append(beat["va"])
+                            self.failed_cycles.append(self.cycle)
             if int(dut.fill_valid.value):
                 slot = int(dut.fill_slot.value)
                 self.store.setdefault(slot, [None, None])[int(dut.fill_half.value)] = int(dut.fill_data.value)
@@ -312,6 +319,7 @@ class Bench:
             else:
                 slot, entry = owners[0]
                 entry["ar_seen"] = True
+                burst["va"] = entry["va"]
                 if not entry["refetch"]:
                     self.recorded[slot] = pa_line
             version = self.versions.get(pa_line, 0)
@@ -1050,4 +1058,57 @@ async def close_starvation(dut):
         bench.allocate(slot, (vpn << 5) | (slot & 31))
     await bench.settle()
     assert bench.alloc_stalls == stalls, bench.alloc_stalls - stalls
+    bench.check()
+
+
+@cocotb.test()
+async def bus_close_order(dut):
+    """LINE_BUS records leave in the order in which the failing bursts' last beats arrived, also when
+    those beats come on consecutive cycles, the fault port stalls so that many closes wait,
+    translation faults close other entries in between, and refetches end with bus errors among
+    them."""
+    bench = Bench(dut, seed=40)
+    await bench.start()
+    rng = random.Random(40)
+    lines = random_lines(bench, rng, 200, pages=8, fault_pages=3)
+    refetched = [line for line in lines if bench.translate(line[1]) is not None][:4]
+    for slot, line_va in refetched:
+        bench.allocate(slot, line_va)
+    await bench.settle()
+    for slot, line_va in refetched:
+        bench.bus_errors[bench.translate(line_va)] = (1, RESP_SLVERR)
+    rest = [line for line in lines if line not in refetched]
+    for _, line_va in rest:
+        pa_line = bench.translate(line_va)
+        if pa_line is not None and rng.random() < 0.6:
+            bench.bus_errors[pa_line] = (rng.randrange(2), rng.choice((RESP_SLVERR, RESP_DECERR)))
+    bench.axi_latency = (2, 24)
+    bench.fault_ready_chance = 0.15
+    peak = 0
+
+    async def watch_queue():
+        nonlocal peak
+        while True:
+            await RisingEdge(dut.clk)
+            peak = max(peak, int(dut.u_miss.u_close.queue_count.value))
+
+    cocotb.start_soon(watch_queue())
+    cocotb.start_soon(stream(bench, rng, rest))
+    for slot, line_va in refetched:
+        for _ in range(rng.randint(20, 60)):
+            await RisingEdge(dut.clk)
+        bench.store[slot] = [None, None]
+        bench.refetch(slot, line_va)
+    await bench.settle()
+
+    refetch_fails = [a for a in bench.ar_log if a[1] == ARID_REFETCH]
+    assert len(refetch_fails) == len(refetched)
+    bus_records = [address for kind, _, address in bench.records if kind == FAULT_LINE_BUS]
+    dut._log.info("%d LINE_BUS records, at most %d bus closes queued", len(bus_records), peak)
+    assert bus_records == [line_va << 7 for line_va in bench.failed_order], (
+        "LINE_BUS records out of the order of the last beats")
+    cycles = bench.failed_cycles
+    assert any(b - a == 1 for a, b in zip(cycles, cycles[1:])), "no two failing bursts ended on consecutive cycles"
+    assert peak >= 8, peak
+    assert any(u[3] == 1 for u in bench.updates), "no translation fault closed an entry"
     bench.check()
