@@ -95,9 +95,19 @@ free, so a miss reaches ``m_axi_arvalid`` 4 cycles after the tag stage
 allocates it (5 after its lookup). Entries that find the queue or the channel
 busy wait in the table and are picked in turn. The line's READY or ERROR goes
 out in the cycle of its last data write. Entries that end without a good fill
-are closed one at a time, the refetch entry first and the fills round-robin, so
-entries that fault again right after their reallocation cannot keep an older
-one waiting.
+are closed one at a time by the close engine, which sets the line ERROR and
+sends the LINE_BUS record of a bus error. A burst that ends with SLVERR or
+DECERR puts its entry, a fill or the refetch, into a queue of 129 places (every
+fill entry and the refetch entry) at its last beat, so the records leave in the
+order the bursts ended. A refetch closed for another reason goes first, because
+the data store head waits on it. The other closing fills are picked
+round-robin, and the queue head and that pick take turns, so entries that fault
+again right after their reallocation cannot keep an older one waiting, and
+neither side can hold off the other: at most 257 closes of other fills start
+while a fill waits. A candidate is marked in the queue from its last beat until
+the engine takes it, and a queue head whose candidate is not marked is dropped
+without a close. That cannot happen, but it means a close is only ever started
+for an entry that is waiting in CLOSE.
 
 The data store (``abt_data``) has 8 banks of 256 rows, each row two 64-bit
 words with their own SECDED. It reads the FIFO head entry once every line of

@@ -4,6 +4,8 @@ module abt_fv_miss
   import abt_pkg::*;
   import abt_miss_pkg::*;
 #(
+    // Adds the fair environment and the bounded-response properties of miss_progress.sby
+    parameter  bit          PROGRESS      = 1'b0,
     localparam int unsigned CLIENT_ID_LOW = AXI_ID_W - 2
 ) (
     input logic                     clk,
@@ -283,6 +285,11 @@ module abt_fv_miss
   logic                   refetch_closing;
   logic                   watch_queued;
   logic                   refetch_queued;
+  logic [            7:0] watch_place_q;
+  logic [            7:0] refetch_place_q;
+  logic [            8:0] watch_ahead;
+  logic [            8:0] refetch_ahead;
+  logic [            7:0] close_end;
 
   // Write pointer of a three-entry queue
   function automatic logic [1:0] queue_end(input logic [1:0] read_ptr, input logic [1:0] count);
@@ -336,6 +343,31 @@ module abt_fv_miss
     // Marks of the bus close queue
     watch_queued = dut.u_close.queued_q[watch_entry];
     refetch_queued = dut.u_close.queued_q[FILL_ENTRIES];
+  end
+
+  // Places of the bus close queue: the places ahead of a place, the write place, and the places
+  // where the watched entry and the refetch were last queued
+  localparam int unsigned CLOSE_QUEUE_DEPTH = FILL_ENTRIES + 1;
+
+  function automatic logic [8:0] close_ahead(input logic [7:0] place, input logic [7:0] read_ptr);
+    return (place >= read_ptr) ? 9'(place - read_ptr)
+                               : 9'(place) + 9'(CLOSE_QUEUE_DEPTH) - 9'(read_ptr);
+  endfunction
+
+  assign watch_ahead = close_ahead(watch_place_q, dut.u_close.u_queue.read_ptr);
+  assign refetch_ahead = close_ahead(refetch_place_q, dut.u_close.u_queue.read_ptr);
+  assign close_end = (9'(dut.u_close.u_queue.read_ptr) + 9'(dut.u_close.u_queue.count)
+                      >= 9'(CLOSE_QUEUE_DEPTH))
+      ? 8'(9'(dut.u_close.u_queue.read_ptr) + 9'(dut.u_close.u_queue.count) - 9'(CLOSE_QUEUE_DEPTH))
+      : dut.u_close.u_queue.read_ptr + dut.u_close.u_queue.count;
+
+  always_ff @(posedge clk) begin
+    if (dut.u_close.queue_push && (dut.u_close.bus_close_entry == 8'(watch_entry))) begin
+      watch_place_q <= dut.u_close.u_queue.write_ptr;
+    end
+    if (dut.u_close.queue_push && (dut.u_close.bus_close_entry == 8'(FILL_ENTRIES))) begin
+      refetch_place_q <= dut.u_close.u_queue.write_ptr;
+    end
   end
 
   // Invariants that make the properties inductive
@@ -394,15 +426,25 @@ module abt_fv_miss
         assert (watch_state == ENTRY_CLOSE);
       end
 
-      // A candidate is marked queued only while it waits in CLOSE for a bus error and is not
-      // under close
+      // Bus close queue: the queue keeps its pointers, and a candidate is marked queued only
+      // while it waits in CLOSE for a bus error, is not under close, and is held in the place it
+      // was queued in
+      assert (dut.u_close.u_queue.count <= 8'(CLOSE_QUEUE_DEPTH));
+      assert (dut.u_close.u_queue.read_ptr < 8'(CLOSE_QUEUE_DEPTH));
+      assert (dut.u_close.u_queue.write_ptr == close_end);
       if (watch_queued) begin
         assert ((watch_state == ENTRY_CLOSE)
                 && (dut.entry_close_kind_q[watch_entry] == CLOSE_KIND_BUS) && !closing);
+        assert ((watch_place_q < 8'(CLOSE_QUEUE_DEPTH))
+                && (watch_ahead < 9'(dut.u_close.u_queue.count)));
+        assert (dut.u_close.u_queue.storage[watch_place_q] == 8'(watch_entry));
       end
       if (refetch_queued) begin
         assert ((refetch_state == REFETCH_CLOSE) && (dut.u_refetch.kind_q == REFETCH_KIND_BUS)
                 && !refetch_closing);
+        assert ((refetch_place_q < 8'(CLOSE_QUEUE_DEPTH))
+                && (refetch_ahead < 9'(dut.u_close.u_queue.count)));
+        assert (dut.u_close.u_queue.storage[refetch_place_q] == 8'(FILL_ENTRIES));
       end
 
       // Refetch entry
@@ -429,6 +471,277 @@ module abt_fv_miss
       end else begin
         assert (refetch_places == '0);
         assert (!refetch_first);
+      end
+    end
+  end
+
+  // Bounded response (miss_progress.sby). Under a fair environment every allocated entry frees
+  // within BOUND cycles. The bound is the sum of one bound per state of the watched entry, and
+  // each state's bound is proved with a measure of the work that can still go ahead of it: the
+  // distance to the entry in a round-robin pick, its place in a queue, and what is left of the
+  // close under way.
+  if (PROGRESS) begin : g_progress
+    // Environment bounds
+    localparam int unsigned XLATE_LATENCY = 2;  // cycles from the TLB taking a request to its answer
+    localparam int unsigned BEAT_LATENCY = 2;  // cycles from the AR, or the first beat, to a beat
+    localparam int unsigned R_RUN = 1;  // R beats in consecutive cycles at most
+
+    // Cycles one close takes from its start to the next cycle the engine can start another
+    localparam int unsigned CLOSE_SPAN = R_RUN + 3;
+    // Bounds of the states: cycles in the state, counted from 0 in the first cycle
+    localparam int unsigned XLATE_BOUND = 2 * (FILL_ENTRIES - 1) + 1;
+    localparam int unsigned XLATE_WAIT_BOUND = XLATE_LATENCY + 3;
+    localparam int unsigned AR_BOUND = 2 * (FILL_ENTRIES - 1) + 1;
+    localparam int unsigned DATA_BOUND = 2 * BEAT_LATENCY + 10;
+    localparam int unsigned QUEUED_MEASURE = 2 * CLOSE_SPAN * (FILL_ENTRIES + 1) - 1;
+    localparam int unsigned PICKED_MEASURE = 2 * CLOSE_SPAN * (FILL_ENTRIES - 1) + CLOSE_SPAN
+                                             + CLOSE_SPAN - 1;
+    localparam int unsigned CLOSE_BOUND = QUEUED_MEASURE + CLOSE_SPAN;
+    // Cycles the entry can have spent before it enters each state
+    localparam int unsigned BEFORE_XLATE_WAIT = XLATE_BOUND + 1;
+    localparam int unsigned BEFORE_AR = BEFORE_XLATE_WAIT + XLATE_WAIT_BOUND + 1;
+    localparam int unsigned BEFORE_DATA = BEFORE_AR + AR_BOUND + 1;
+    localparam int unsigned BEFORE_CLOSE = BEFORE_DATA + DATA_BOUND + 1;
+    // Cycles from the allocation to the last cycle the entry is live
+    localparam int unsigned BOUND = BEFORE_CLOSE + CLOSE_BOUND;
+    localparam int unsigned COUNT_W = 12;
+
+    logic [        2:0] state_q;
+    logic [COUNT_W-1:0] time_q;
+    logic [COUNT_W-1:0] in_state;
+    logic [COUNT_W-1:0] age_q;
+    logic [COUNT_W-1:0] earlier;
+    logic [        1:0] since_pick;
+    logic [        1:0] since_pick_q;
+    logic               pick_event;
+    logic [COUNT_W-1:0] asked_age_q;
+    logic [COUNT_W-1:0] beat_age_q;
+    logic [COUNT_W-1:0] run_q;
+    logic               client_taken_q;
+    logic               run_started_q;
+    logic [ENTRY_W-1:0] xlate_distance;
+    logic [ENTRY_W-1:0] ar_distance;
+    logic [ENTRY_W-1:0] close_distance;
+    logic [        1:0] ar_place;
+    logic               ar_queued;
+    logic               xlate_queued;
+    logic [COUNT_W-1:0] left;
+    logic               watch_waits;
+    logic [        2:0] ar_credit_used;
+
+    // Cycles in the present state, and since the allocation
+    assign in_state = (watch_state == state_q) ? time_q : '0;
+
+    always_ff @(posedge clk) begin
+      state_q <= watch_state;
+      time_q  <= in_state + 1'b1;
+      age_q   <= watch_alloc ? '0 : age_q + 1'b1;
+    end
+
+    // Cycles since the pick of the watched entry's state last took an entry, or since it entered
+    assign pick_event = (watch_state == ENTRY_XLATE) ? dut.x0_fill : dut.a0_go;
+    assign since_pick = (in_state == '0) ? '0 : since_pick_q;
+
+    always_ff @(posedge clk) begin
+      since_pick_q <= pick_event ? '0 : since_pick + 1'b1;
+    end
+
+    // Cycles since the TLB took the watched entry's request, and since its AR or its last beat
+    always_ff @(posedge clk) begin
+      asked_age_q <= (xlate.req_valid && xlate.req_ready
+                      && (xlate.req_id == REQUESTER_W'(watch_entry))) ? '0 : asked_age_q + 1'b1;
+      beat_age_q <= (watch_ar || (r_fire && (m_axi_rid == watch_id))) ? '0 : beat_age_q + 1'b1;
+    end
+
+    // R beats in a run up to the last cycle, and a descriptor client AR in the last cycle
+    always_ff @(posedge clk) begin
+      run_started_q <= rst_n;
+      if (!rst_n) begin
+        run_q <= '0;
+        client_taken_q <= 1'b0;
+      end else begin
+        run_q <= r_fire ? run_q + 1'b1 : '0;
+        client_taken_q <= client.ar_valid && client.ar_ready;
+      end
+    end
+
+    // Fair environment: the TLB, the AR channel and the fault port are always ready, the TLB
+    // answers the watched entry and the slave sends its beats within their latencies, a
+    // descriptor client AR is followed by a cycle without one, the R channel rests after R_RUN
+    // beats, and no refetch is asked for
+    always_comb begin
+      if (started) begin
+        assume (xlate_req_ready);
+        assume (m_axi_arready);
+        assume (fault_ready);
+        assume (!refetch_valid);
+        if (asked_q[REQUESTER_W'(watch_entry)] && (asked_age_q >= COUNT_W'(XLATE_LATENCY))) begin
+          assume (xlate_rsp_valid && (xlate_rsp_id == REQUESTER_W'(watch_entry)));
+        end
+        if (open_q[watch_id] && (beat_age_q >= COUNT_W'(BEAT_LATENCY))) begin
+          assume (m_axi_rvalid && (m_axi_rid == watch_id));
+        end
+        if (client_taken_q) begin
+          assume (!client_ar_valid);
+        end
+        if (run_q >= COUNT_W'(R_RUN)) begin
+          assume (!m_axi_rvalid);
+        end
+      end
+    end
+
+    // Measures
+    assign xlate_distance = watch_entry - dut.u_xlate.u_pick.g_rotate.pointer_q;
+    assign ar_distance = watch_entry - dut.u_ar.u_pick.g_rotate.pointer_q;
+    assign close_distance = watch_entry - dut.u_close.u_pick.g_rotate.pointer_q;
+    assign ar_credit_used = 3'(dut.u_ar.u_queue.count) + 3'(dut.u_ar.a1_valid_q);
+
+    always_comb begin
+      xlate_queued = 1'b0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (xlate_slot_valid[i]
+            && (dut.u_xlate.u_queue.storage[i].id == REQUESTER_W'(watch_entry))) begin
+          xlate_queued = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      ar_queued = 1'b0;
+      ar_place  = '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (ar_slot_valid[i] && (dut.u_ar.u_queue.storage[i].entry == watch_entry)) begin
+          ar_queued = 1'b1;
+          ar_place = (i >= dut.u_ar.u_queue.read_ptr) ? 2'(i - dut.u_ar.u_queue.read_ptr)
+                                                      : 2'(i + QUEUE_DEPTH - dut.u_ar.u_queue.read_ptr);
+        end
+      end
+    end
+
+    // Cycles left of the close under way until the engine is idle again
+    always_comb begin
+      unique case (dut.u_close.state_q)
+        2'd1: left = COUNT_W'(R_RUN + 2);
+        2'd2: left = dut.u_route.valid_q ? COUNT_W'(R_RUN + 2) - run_q : COUNT_W'(1);
+        default: left = '0;
+      endcase
+    end
+
+    always_comb begin
+      unique case (watch_state)
+        ENTRY_XLATE: earlier = '0;
+        ENTRY_XLATE_WAIT: earlier = COUNT_W'(BEFORE_XLATE_WAIT);
+        ENTRY_AR: earlier = COUNT_W'(BEFORE_AR);
+        ENTRY_DATA: earlier = COUNT_W'(BEFORE_DATA);
+        default: earlier = COUNT_W'(BEFORE_CLOSE);
+      endcase
+    end
+
+    assign watch_waits = (watch_state == ENTRY_CLOSE) && !closing;
+
+    always_comb begin
+      if (rst_n) begin
+        // Every allocated entry frees within BOUND + 1 cycles of its allocation
+        assert (watch_state <= ENTRY_CLOSE);
+        if (watch_live_q) begin
+          assert (age_q <= COUNT_W'(BOUND));
+          assert (age_q <= earlier + in_state);
+        end
+
+        // The environment's resources: the translation queue holds at most one request, the AR
+        // queue and its check stage leave a place unless a client AR was just taken, the beat
+        // register holds a beat exactly after a beat, and there is no refetch
+        assert (dut.u_xlate.u_queue.count <= 2'd1);
+        assert (ar_credit_used <= 3'd3);
+        if (ar_credit_used == 3'd3) begin
+          assert (client_taken_q);
+        end
+        if (run_started_q) begin
+          assert (dut.u_route.rready_q);
+        end else begin
+          assert ((watch_state == 3'd0) && (open_q == '0));
+        end
+        assert (run_q <= COUNT_W'(R_RUN));
+        assert (dut.u_route.valid_q == (run_q != '0));
+        assert (refetch_state == REFETCH_FREE);
+
+        // Translation pick: one pick at least every second cycle, each one nearer
+        if (watch_state == ENTRY_XLATE) begin
+          assert (since_pick <= 2'd1);
+          if (since_pick == 2'd1) begin
+            assert (dut.u_close.state_q == 2'd1);
+          end
+          assert (32'(in_state) - 32'(since_pick) + 2 * 32'(xlate_distance)
+                  <= 2 * (FILL_ENTRIES - 1));
+        end
+
+        // Translation: the stage after the pick, the queue, the TLB and the direct stage
+        if (watch_state == ENTRY_XLATE_WAIT) begin
+          if (dut.u_xlate.x1_valid_q && !dut.u_xlate.x1_refetch_q
+              && (dut.u_xlate.x1_entry_q == watch_entry)) begin
+            assert (in_state == '0);
+          end
+          if (xlate_queued) begin
+            assert (in_state == COUNT_W'(1));
+          end
+          if (asked_q[REQUESTER_W'(watch_entry)]) begin
+            assert (asked_age_q <= COUNT_W'(XLATE_LATENCY));
+            assert (in_state <= asked_age_q + 2'd2);
+          end
+          assert (in_state <= COUNT_W'(XLATE_WAIT_BOUND));
+        end
+
+        // AR pick: as the translation pick, with the AR queue as the reason for a gap
+        if (watch_state == ENTRY_AR) begin
+          assert (since_pick <= 2'd1);
+          if (since_pick == 2'd1) begin
+            assert (ar_credit_used <= 3'd2);
+          end
+          assert (32'(in_state) - 32'(since_pick) + 2 * 32'(ar_distance) <= 2 * (FILL_ENTRIES - 1));
+        end
+
+        // Fill: check stage, AR queue, AR register, burst and beat register
+        if (watch_state == ENTRY_DATA) begin
+          if (dut.u_ar.a1_valid_q && (dut.u_ar.check_entry == watch_entry)) begin
+            assert (in_state == '0);
+          end
+          if (ar_queued) begin
+            assert (32'(in_state) + 2 * 32'(ar_place) <= 32'd5 + 32'(client_taken_q));
+          end
+          if (dut.u_ar.ar_valid_q && (dut.u_ar.ar_id_q == watch_id)) begin
+            assert (in_state <= COUNT_W'(7));
+          end
+          if (open_q[watch_id]) begin
+            assert (beat_age_q <= COUNT_W'(BEAT_LATENCY));
+            if (last_next_q[watch_id]) begin
+              assert (in_state <= COUNT_W'(BEAT_LATENCY + 9) + beat_age_q);
+            end else begin
+              assert (in_state <= COUNT_W'(8) + beat_age_q);
+            end
+          end
+          if (beat_first) begin
+            assert (in_state <= COUNT_W'(BEAT_LATENCY + 9));
+          end
+          assert (in_state <= COUNT_W'(DATA_BOUND));
+        end
+
+        // Close: the engine's remaining work, the turn, and the distance in the round-robin
+        // pick or the places ahead in the bus close queue
+        assert (dut.u_close.state_q != 2'd3);
+        assert (left <= COUNT_W'(CLOSE_SPAN - 1));
+        if (watch_queued) begin
+          assert (32'(in_state) + 2 * CLOSE_SPAN * 32'(watch_ahead)
+                  + CLOSE_SPAN * 32'(dut.u_close.queue_turn_q) + 32'(left) <= QUEUED_MEASURE);
+        end else if (watch_waits) begin
+          assert (32'(in_state) + 2 * CLOSE_SPAN * 32'(close_distance)
+                  + CLOSE_SPAN * 32'(!dut.u_close.queue_turn_q) + 32'(left) <= PICKED_MEASURE);
+        end
+        if (closing) begin
+          assert (32'(in_state) + 32'(left) <= CLOSE_BOUND);
+        end
+        if (watch_state == ENTRY_CLOSE) begin
+          assert (in_state <= COUNT_W'(CLOSE_BOUND));
+        end
       end
     end
   end
