@@ -751,9 +751,12 @@ module abt_fv_miss
     if (rst_n) begin
       cover (watch_fill_freed);
       cover (watch_close_freed);
+      cover (watch_close_freed && (dut.entry_close_kind_q[watch_entry] == CLOSE_KIND_BUS));
       cover (watch_ar && watch_reused_q);
-      cover (ar_fire && (m_axi_arid == ARID_REFETCH));
-      cover (r_fire && m_axi_rlast && (m_axi_rid == ARID_REFETCH));
+      if (!PROGRESS) begin
+        cover (ar_fire && (m_axi_arid == ARID_REFETCH));
+        cover (r_fire && m_axi_rlast && (m_axi_rid == ARID_REFETCH));
+      end
     end
   end
 endmodule

@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 # Entry arrays stay flops, because as memories with a write port per entry they take minutes to map
