@@ -475,16 +475,16 @@ module abt_fv_miss
     end
   end
 
-  // Bounded response (miss_progress.sby). Under a fair environment every allocated entry frees
-  // within BOUND cycles. The bound is the sum of one bound per state of the watched entry, and
+  // Bounded response (miss_progress.sby). Under a fair environment every allocated entry is live
+  // for at most BOUND cycles after the cycle of its allocation. The bound is the sum of one bound per state of the watched entry, and
   // each state's bound is proved with a measure of the work that can still go ahead of it: the
   // distance to the entry in a round-robin pick, its place in a queue, and what is left of the
   // close under way.
   if (PROGRESS) begin : g_progress
     // Environment bounds
-    localparam int unsigned XLATE_LATENCY = 2;  // cycles from the TLB taking a request to its answer
-    localparam int unsigned BEAT_LATENCY = 2;  // cycles from the AR, or the first beat, to a beat
-    localparam int unsigned R_RUN = 1;  // R beats in consecutive cycles at most
+    localparam int unsigned XLATE_LATENCY = 3;  // cycles from the TLB taking a request to its answer
+    localparam int unsigned BEAT_LATENCY = 3;  // cycles from the AR, or the first beat, to a beat
+    localparam int unsigned R_RUN = 4;  // R beats in consecutive cycles at most
 
     // Cycles one close takes from its start to the next cycle the engine can start another
     localparam int unsigned CLOSE_SPAN = R_RUN + 3;

@@ -1008,9 +1008,10 @@ async def miss_latency(dut):
     assert max(latencies) <= 6, latencies
 
 
-# Cycles from an allocation to the free of its entry, the bound of the miss table's bounded-response
-# proof for a micro-TLB that answers within 3 cycles and a memory that returns each beat within 3
-LIVE_BOUND = 1696
+# Cycles from an allocation to the ERROR update of its line: miss_progress.sby proves that an entry
+# frees within 2,349 cycles of its allocation for a micro-TLB that answers within 3 cycles and a
+# memory that returns each beat within 3, and the update leaves its register a cycle after the close
+LIVE_BOUND = 2350
 
 
 @cocotb.test()
