@@ -489,13 +489,12 @@ module abt_fv_miss
     // Cycles one close takes from its start to the next cycle the engine can start another
     localparam int unsigned CLOSE_SPAN = R_RUN + 3;
     // Bounds of the states: cycles in the state, counted from 0 in the first cycle
-    localparam int unsigned XLATE_BOUND = 2 * (FILL_ENTRIES - 1) + 1;
+    localparam int unsigned XLATE_BOUND = 3 * (FILL_ENTRIES - 1) + 2;
     localparam int unsigned XLATE_WAIT_BOUND = XLATE_LATENCY + 3;
-    localparam int unsigned AR_BOUND = 2 * (FILL_ENTRIES - 1) + 1;
-    localparam int unsigned DATA_BOUND = 2 * BEAT_LATENCY + 10;
-    localparam int unsigned QUEUED_MEASURE = 2 * CLOSE_SPAN * (FILL_ENTRIES + 1) - 1;
-    localparam int unsigned PICKED_MEASURE = 2 * CLOSE_SPAN * (FILL_ENTRIES - 1) + CLOSE_SPAN
-                                             + CLOSE_SPAN - 1;
+    localparam int unsigned AR_BOUND = 4 * (FILL_ENTRIES - 1) + 3;
+    localparam int unsigned DATA_BOUND = 2 * BEAT_LATENCY + 16;
+    localparam int unsigned QUEUED_MEASURE = 4 * CLOSE_SPAN * (FILL_ENTRIES + 1) - 1;
+    localparam int unsigned PICKED_MEASURE = 4 * CLOSE_SPAN * FILL_ENTRIES - 1;
     localparam int unsigned CLOSE_BOUND = QUEUED_MEASURE + CLOSE_SPAN;
     // Cycles the entry can have spent before it enters each state
     localparam int unsigned BEFORE_XLATE_WAIT = XLATE_BOUND + 1;
@@ -504,15 +503,15 @@ module abt_fv_miss
     localparam int unsigned BEFORE_CLOSE = BEFORE_DATA + DATA_BOUND + 1;
     // Cycles from the allocation to the last cycle the entry is live
     localparam int unsigned BOUND = BEFORE_CLOSE + CLOSE_BOUND;
-    localparam int unsigned COUNT_W = 12;
+    localparam int unsigned COUNT_W = 13;
 
     logic [        2:0] state_q;
     logic [COUNT_W-1:0] time_q;
     logic [COUNT_W-1:0] in_state;
     logic [COUNT_W-1:0] age_q;
     logic [COUNT_W-1:0] earlier;
-    logic [        1:0] since_pick;
-    logic [        1:0] since_pick_q;
+    logic [        2:0] since_pick;
+    logic [        2:0] since_pick_q;
     logic               pick_event;
     logic [COUNT_W-1:0] asked_age_q;
     logic [COUNT_W-1:0] beat_age_q;
@@ -527,6 +526,14 @@ module abt_fv_miss
     logic               xlate_queued;
     logic [COUNT_W-1:0] left;
     logic               watch_waits;
+    logic               refetch_last_q;
+    logic               refetch_ar_q;
+    logic               refetch_ar_q2;
+    logic               client_taken_q2;
+    logic               ar_stall;
+    logic [        2:0] ar_stall_run_q;
+    logic [        2:0] ar_stall_prev_q;
+    logic [PLACE_W-1:0] refetch_xlate_places;
     logic [        2:0] ar_credit_used;
 
     // Cycles in the present state, and since the allocation
@@ -567,14 +574,13 @@ module abt_fv_miss
 
     // Fair environment: the TLB, the AR channel and the fault port are always ready, the TLB
     // answers the watched entry and the slave sends its beats within their latencies, a
-    // descriptor client AR is followed by a cycle without one, the R channel rests after R_RUN
-    // beats, and no refetch is asked for
+    // descriptor client AR is followed by a cycle without one, and the R channel rests after
+    // R_RUN beats. Refetches, allocations and every answer to other requests stay free.
     always_comb begin
       if (started) begin
         assume (xlate_req_ready);
         assume (m_axi_arready);
         assume (fault_ready);
-        assume (!refetch_valid);
         if (asked_q[REQUESTER_W'(watch_entry)] && (asked_age_q >= COUNT_W'(XLATE_LATENCY))) begin
           assume (xlate_rsp_valid && (xlate_rsp_id == REQUESTER_W'(watch_entry)));
         end
@@ -587,6 +593,35 @@ module abt_fv_miss
         if (run_q >= COUNT_W'(R_RUN)) begin
           assume (!m_axi_rvalid);
         end
+      end
+    end
+
+    // The AR queue waits in a cycle in which it holds an AR and the refetch or a client AR takes
+    // the AR register; the harness counts such cycles in a row and keeps the last two causes
+    assign ar_stall = dut.u_ar.queue_valid && !dut.u_ar.queue_go;
+
+    always_ff @(posedge clk) begin
+      refetch_ar_q <= rst_n && dut.refetch_ar_go;
+      refetch_ar_q2 <= rst_n && refetch_ar_q;
+      client_taken_q2 <= rst_n && client_taken_q;
+      ar_stall_run_q <= (rst_n && ar_stall) ? ar_stall_run_q + 1'b1 : '0;
+      ar_stall_prev_q <= rst_n ? ar_stall_run_q : '0;
+    end
+
+    // A refetch close was the engine's last start, with no other action since
+    always_ff @(posedge clk) begin
+      if (dut.u_close.state_q == CLOSE_IDLE) begin
+        refetch_last_q <= dut.u_close.start && dut.u_close.refetch_first;
+      end
+    end
+
+    // Places of the refetch's translation request
+    always_comb begin
+      refetch_xlate_places = PLACE_W'(dut.u_xlate.x1_valid_q && dut.u_xlate.x1_refetch_q)
+                             + PLACE_W'(asked_q[FILL_ENTRIES]);
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        refetch_xlate_places = refetch_xlate_places + PLACE_W'(xlate_slot_valid[i]
+            && (dut.u_xlate.u_queue.storage[i].id == REQUESTER_W'(FILL_ENTRIES)));
       end
     end
 
@@ -649,12 +684,36 @@ module abt_fv_miss
         end
 
         // The environment's resources: the translation queue holds at most one request, the AR
-        // queue and its check stage leave a place unless a client AR was just taken, the beat
-        // register holds a beat exactly after a beat, and there is no refetch
+        // queue waits at most three cycles running, for a client AR, the refetch's AR and a
+        // client AR, and its check stage and the queue are full only while it waits, the beat
+        // register holds a beat exactly after a beat, the refetch's request is in one place while
+        // it translates, and a refetch close is followed by another action of the close engine
         assert (dut.u_xlate.u_queue.count <= 2'd1);
         assert (ar_credit_used <= 3'd3);
         if (ar_credit_used == 3'd3) begin
-          assert (client_taken_q);
+          assert (ar_stall_run_q != '0);
+        end
+        if (ar_stall_run_q != '0) begin
+          assert (client_taken_q || refetch_ar_q);
+        end
+        assert (ar_stall_run_q <= 3'd3);
+        assert (ar_stall_prev_q <= 3'd3);
+        if (ar_stall_run_q != '0) begin
+          assert (ar_stall_run_q == ar_stall_prev_q + 1'b1);
+        end
+        if (ar_stall_run_q == 3'd2) begin
+          assert ((refetch_ar_q && client_taken_q2) || (client_taken_q && refetch_ar_q2));
+        end
+        if (ar_stall_run_q == 3'd3) begin
+          assert (client_taken_q && refetch_ar_q2);
+        end
+        if (refetch_ar_q) begin
+          assert ((refetch_state == REFETCH_DATA) && dut.u_ar.ar_valid_q
+                  && (dut.u_ar.ar_id_q == ARID_REFETCH));
+        end
+        if (refetch_ar_q2) begin
+          assert ((refetch_state == REFETCH_DATA) && open_q[ARID_REFETCH] && !dut.u_refetch.beat_q
+                  && !(dut.u_route.valid_q && (dut.u_route.id_q == ARID_REFETCH)));
         end
         if (run_started_q) begin
           assert (dut.u_route.rready_q);
@@ -663,16 +722,28 @@ module abt_fv_miss
         end
         assert (run_q <= COUNT_W'(R_RUN));
         assert (dut.u_route.valid_q == (run_q != '0));
-        assert (refetch_state == REFETCH_FREE);
+        assert (!dut.u_refetch.drop_q);
+        assert (refetch_xlate_places == PLACE_W'(refetch_state == 3'd4));
+        if (refetch_last_q && (dut.u_close.state_q == CLOSE_IDLE)) begin
+          assert (refetch_state == REFETCH_FREE);
+        end
+        if (refetch_last_q && (dut.u_close.state_q != CLOSE_IDLE)) begin
+          assert (refetch_closing);
+        end
 
-        // Translation pick: one pick at least every second cycle, each one nearer
+        // Translation pick: one pick at least every third cycle, each one nearer, because a close
+        // start and the refetch's request can each hold it for a cycle
         if (watch_state == ENTRY_XLATE) begin
-          assert (since_pick <= 2'd1);
-          if (since_pick == 2'd1) begin
-            assert (dut.u_close.state_q == 2'd1);
+          assert (since_pick <= 3'd2);
+          if (since_pick >= 3'd1) begin
+            assert ((dut.u_close.state_q == 2'd1)
+                    || (dut.u_xlate.x1_valid_q && dut.u_xlate.x1_refetch_q));
           end
-          assert (32'(in_state) - 32'(since_pick) + 2 * 32'(xlate_distance)
-                  <= 2 * (FILL_ENTRIES - 1));
+          if (since_pick == 3'd2) begin
+            assert ((dut.u_close.state_q != CLOSE_IDLE) && (refetch_state == 3'd4));
+          end
+          assert (32'(in_state) - 32'(since_pick) + 3 * 32'(xlate_distance)
+                  <= 3 * (FILL_ENTRIES - 1));
         end
 
         // Translation: the stage after the pick, the queue, the TLB and the direct stage
@@ -691,13 +762,11 @@ module abt_fv_miss
           assert (in_state <= COUNT_W'(XLATE_WAIT_BOUND));
         end
 
-        // AR pick: as the translation pick, with the AR queue as the reason for a gap
+        // AR pick: one pick at least every fourth cycle, because the AR queue is full only while
+        // it waits
         if (watch_state == ENTRY_AR) begin
-          assert (since_pick <= 2'd1);
-          if (since_pick == 2'd1) begin
-            assert (ar_credit_used <= 3'd2);
-          end
-          assert (32'(in_state) - 32'(since_pick) + 2 * 32'(ar_distance) <= 2 * (FILL_ENTRIES - 1));
+          assert (since_pick <= ar_stall_prev_q);
+          assert (32'(in_state) - 32'(since_pick) + 4 * 32'(ar_distance) <= 4 * (FILL_ENTRIES - 1));
         end
 
         // Fill: check stage, AR queue, AR register, burst and beat register
@@ -706,21 +775,21 @@ module abt_fv_miss
             assert (in_state == '0);
           end
           if (ar_queued) begin
-            assert (32'(in_state) + 2 * 32'(ar_place) <= 32'd5 + 32'(client_taken_q));
+            assert (32'(in_state) + 4 * 32'(ar_place) <= 32'd9 + 32'(ar_stall_run_q));
           end
           if (dut.u_ar.ar_valid_q && (dut.u_ar.ar_id_q == watch_id)) begin
-            assert (in_state <= COUNT_W'(7));
+            assert (in_state <= COUNT_W'(13));
           end
           if (open_q[watch_id]) begin
             assert (beat_age_q <= COUNT_W'(BEAT_LATENCY));
             if (last_next_q[watch_id]) begin
-              assert (in_state <= COUNT_W'(BEAT_LATENCY + 9) + beat_age_q);
+              assert (in_state <= COUNT_W'(BEAT_LATENCY + 15) + beat_age_q);
             end else begin
-              assert (in_state <= COUNT_W'(8) + beat_age_q);
+              assert (in_state <= COUNT_W'(14) + beat_age_q);
             end
           end
           if (beat_first) begin
-            assert (in_state <= COUNT_W'(BEAT_LATENCY + 9));
+            assert (in_state <= COUNT_W'(BEAT_LATENCY + 15));
           end
           assert (in_state <= COUNT_W'(DATA_BOUND));
         end
@@ -730,11 +799,13 @@ module abt_fv_miss
         assert (dut.u_close.state_q != 2'd3);
         assert (left <= COUNT_W'(CLOSE_SPAN - 1));
         if (watch_queued) begin
-          assert (32'(in_state) + 2 * CLOSE_SPAN * 32'(watch_ahead)
-                  + CLOSE_SPAN * 32'(dut.u_close.queue_turn_q) + 32'(left) <= QUEUED_MEASURE);
+          assert (32'(in_state) + 4 * CLOSE_SPAN * 32'(watch_ahead)
+                  + 2 * CLOSE_SPAN * 32'(dut.u_close.queue_turn_q) + 32'(left)
+                  + CLOSE_SPAN * 32'(!refetch_last_q) <= QUEUED_MEASURE);
         end else if (watch_waits) begin
-          assert (32'(in_state) + 2 * CLOSE_SPAN * 32'(close_distance)
-                  + CLOSE_SPAN * 32'(!dut.u_close.queue_turn_q) + 32'(left) <= PICKED_MEASURE);
+          assert (32'(in_state) + 4 * CLOSE_SPAN * 32'(close_distance)
+                  + 2 * CLOSE_SPAN * 32'(!dut.u_close.queue_turn_q) + 32'(left)
+                  + CLOSE_SPAN * 32'(!refetch_last_q) <= PICKED_MEASURE);
         end
         if (closing) begin
           assert (32'(in_state) + 32'(left) <= CLOSE_BOUND);

@@ -1009,9 +1009,9 @@ async def miss_latency(dut):
 
 
 # Cycles from an allocation to the ERROR update of its line: miss_progress.sby proves that an entry
-# frees within 2,349 cycles of its allocation for a micro-TLB that answers within 3 cycles and a
+# frees within 4,545 cycles of its allocation for a micro-TLB that answers within 3 cycles and a
 # memory that returns each beat within 3, and the update leaves its register a cycle after the close
-LIVE_BOUND = 2350
+LIVE_BOUND = 4546
 
 
 @cocotb.test()
