@@ -9,7 +9,9 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc bitwuzla
+# Bitwuzla closes the induction step several times faster than Yices; Yices finds the covers faster
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 # Entry arrays stay flops, because as memories with a write port per entry they take minutes to map

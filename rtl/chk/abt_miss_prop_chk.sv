@@ -130,8 +130,9 @@ module abt_miss_prop_chk
   a_burst_live :
   assert property (@(posedge clk) disable iff (!rst_n) (burst_open_q & ~live_q) == '0);
 
-  // Closes of other fills started while an entry waits in CLOSE. The round-robin pick lets at
-  // most 127 go ahead of a waiting entry, and the check allows 257.
+  // Closes of other fills started while an entry waits in CLOSE. The bus close queue and the
+  // round-robin pick of the other fills take turns, so at most 257 go ahead of a waiting entry:
+  // 128 queued ahead of it and a pick before each of their turns and its own.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       close_started_q <= '0;
