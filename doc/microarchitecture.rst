@@ -93,8 +93,9 @@ When the translation queue is empty, a new allocation goes to the micro-TLB in
 its own cycle, and a hit loads the AR register directly when the channel is
 free, so a miss reaches ``m_axi_arvalid`` 4 cycles after the tag stage
 allocates it (5 after its lookup). Entries that find the queue or the channel
-busy wait in the table and are picked in turn. The line's READY or ERROR goes
-out in the cycle of its last data write. Entries that end without a good fill
+busy wait in the table and are picked in turn. The line's READY or ERROR is
+chosen in the cycle of its last data write and reaches the tag stage a cycle
+later from the update register (see below). Entries that end without a good fill
 are closed one at a time by the close engine, which sets the line ERROR and
 sends the LINE_BUS record of a bus error. A burst that ends with SLVERR or
 DECERR puts its entry, a fill or the refetch, into a queue of 129 places (every
@@ -112,7 +113,56 @@ for an entry that is waiting in CLOSE.
 The data store (``abt_data``) has 8 banks of 256 rows, each row two 64-bit
 words with their own SECDED. It reads the FIFO head entry once every line of
 it is READY or ERROR, corrects single-bit errors and gathers the texels of a
-pass for decode.
+pass for decode. It is built from four parts:
+
+======================  =====================================================
+Module                  Contents
+======================  =====================================================
+``abt_data_head``       head check of the entry's lines, bank rows and read
+                        enables, the issue decision
+``abt_data_store``      the banks, their fill registers and read bypass, and
+                        SECDED encode and decode
+``abt_data_check``      read and check stages, retire or rewind, the refetch
+                        request and its wait, error events
+``abt_data_pass``       pass assembly, the single pass of a lost quad, and
+                        fault records
+======================  =====================================================
+
+Each bank registers its own copy of a fill beat's slot and encoded data and
+writes it into the RAM a cycle after the beat arrives. With one register for
+all banks, one net would drive all 48 RAM macros, and an earlier version of
+the store missed the clock on exactly that net. The RAM returns the old row
+when a row is read in the cycle it is written, so each bank keeps the code it
+writes beside the RAM output and selects it for such a read. SECDED decode
+comes after that selection, so a bypassed row is checked like any other.
+
+The miss table's READY reaches the tag stage two cycles after the last beat,
+because it leaves the miss table through an output register. The head check
+looks at that register too. Line i of an entry always sits in tag bank i, so
+bank i's update, when valid for the line's index, decides that line's state in
+place of the tag stage. A READY update lets the entry read in the cycle after
+the last beat. Any other update waits a cycle until the tag stage shows it,
+because an ERROR line needs fields that only the tag stage holds and a
+PENDING line must not be read. For a miss whose last R beat the miss table
+takes in cycle t, this gives:
+
+=====  ==========================================  ==========================
+Cycle  Miss table                                  Data store
+=====  ==========================================  ==========================
+t+1    last beat on the fill port                  beat into the fill
+                                                   registers of its 4 banks
+t+2    READY in the output register                banks write the beat, the
+                                                   head reads it through the
+                                                   bypass
+t+3    tag stage shows READY                       rows checked
+=====  ==========================================  ==========================
+
+The cache unit bench fails if the read comes later than two cycles after the R
+beat (case ``fill_to_read`` under ``make test``).
+
+The read stage loads whenever it is free rather than on issue, so the line
+states that decide issue drive only the 8 bank read enables and not the 706
+flops of the stage.
 
 Decode (``abt_decode``) turns 16 texels per clock into exact channel values,
 including the sRGB table and BC1 to BC5. The filter (``abt_filter``) weights
@@ -264,8 +314,8 @@ and a subtract. The 1/(3 N D) at the end is a 16-bit constant from a table of
      - FP16 result
 
 Every stage moves in the same cycle, so a pass enters on every clock that the
-result can move, and a quad's result leaves 12 cycles after its last pass
-enters.
+output skid buffer has room, and a quad's result leaves 12 cycles after its
+last pass enters.
 
 Error paths
 ===========
@@ -312,3 +362,75 @@ their slots, so with 16 parked the other 16 slots keep sampling.
 Descriptor problems are found before any texel is read. The quad goes on as a
 null pass with DESC_ERROR. Parity errors in descriptor entries refetch the
 entry while the quad waits, and tag and TLB parity errors simply force a miss.
+
+Stall enables
+=============
+
+Before placement nothing is buffered, so a stall enable that reaches every
+register of a wide pipeline is one net with thousands of loads. We therefore
+stall each wide pipeline on a register and copy that register until no copy
+drives more than a few hundred flops. ``syn/fanout.py`` counts the loads
+(Synthesis and timing, Fan-out count).
+
+The pipelines end in ``abt_skid_wide``, a two-entry skid buffer whose
+``in_ready`` is a registered not-full flag. Both entries load the input
+whenever they are free and the output reads the older one, so the next unit's
+ready only moves two pointers and never reaches a data enable. The buffer
+hands out as many copies of ``in_ready`` as the pipeline asks for, one per
+register block, lane or group of 256 bits, and a stage advances on its own
+copy. A full buffer stops every stage in the same cycle, and the buffer
+holds the one result that was already on its way, so a unit still takes one
+quad or pass per clock while the next unit is ready. The buffer takes the
+place of the unit's output register, so no latency grows. Wide registers use
+``abt_stage_reg``, which loads a payload in groups of 256 bits, each on its
+own enable copy.
+
+Synthesis merges flops that have the same inputs, and a keep attribute does
+not reach the flops through the slang front end. The copies therefore come
+from ``abt_reg_copies``, in which each copy toggles on its own output when the
+value changes. No two copies share an input, and its bound checker asserts
+that every copy equals the value. A proof that reads a unit with copies must
+also read that checker, or its induction sees copies that disagree.
+
+=============  ===========================================================
+Unit           Stall and copies
+=============  ===========================================================
+Cube front     Output skid buffer. One copy per register block or delay
+               stage of each lane's face unit, one per difference adder,
+               one per group of 256 band bits in each stage and one for the
+               delay RAM. The exit mux takes its selects per group from
+               copies of the direct and short flags and from a cube flag
+               stored once per group in each delay RAM entry.
+LOD            Output skid buffer. One copy per lane stage, three per stage
+               of the quad fields and one for the valid flags.
+Addressing     Skid buffer in front of the splitter. One copy per stage of
+               each of the eight axis units, per side stage, per stage and
+               lane of the footprint unit, and per token group of the
+               sequencer. The splitter loads its pass in groups of 192 bits,
+               each on its own copy of its valid flag and of the output
+               buffer's ready.
+Decode         Output skid buffer. The entry and selection registers load in
+               groups of 256 bits, and the format and sRGB flag are copied
+               per lane for the select and convert muxes of its texels.
+Filter         Output skid buffer, which also holds the entries to unpin.
+               One copy per block of each tap, sum and round unit (the sum
+               aligns each term on its own), per stage of the pass fields
+               and the end stages, per half of the weights, and per group of
+               the input pass and of the texel terms.
+Footprint      The prefetch buffer loads in groups of 256 bits, each on its
+FIFO           own copies of the buffer count and the landing flag, so the
+               data store's advance and rewind reach each group through one
+               gate of its own.
+=============  ===========================================================
+
+The front end has no stalling pipeline, but its slot state used to load on
+nets decoded from the request and retire ports. A new warp's row of the
+ordering matrices now loads on a per-slot enable and a retiring slot clears
+its column on its own bit of the retire mask. The oldest slot's pointer,
+warp id, lane masks and cancel bit are selected with the one-hot oldest
+vector, so the encoded pick only addresses the request RAM. The request
+RAM's write buffer takes the write port on every cycle, because it always
+drains in the next one, and only its valid flag follows a collision. The
+drain flags, the bank of the read and the RAM stage's cancel and empty flags
+are copied per group of 256 code bits or per lane for the muxes they select.
+

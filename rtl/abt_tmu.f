@@ -23,6 +23,9 @@ rtl/lib/abt_ram_1p.sv
 rtl/lib/abt_ram_1r1w.sv
 rtl/lib/abt_fifo.sv
 rtl/lib/abt_skid.sv
+rtl/lib/abt_reg_copies.sv
+rtl/lib/abt_skid_wide.sv
+rtl/lib/abt_stage_reg.sv
 rtl/lib/abt_fp32_add.sv
 rtl/lib/abt_fp32_mul.sv
 rtl/units/abt_fe_reqram.sv
@@ -60,7 +63,11 @@ rtl/units/abt_miss_ar.sv
 rtl/units/abt_miss_update.sv
 rtl/units/abt_miss.sv
 rtl/units/abt_utlb.sv
+rtl/units/abt_data_pkg.sv
 rtl/units/abt_data_store.sv
+rtl/units/abt_data_head.sv
+rtl/units/abt_data_check.sv
+rtl/units/abt_data_pass.sv
 rtl/units/abt_data.sv
 rtl/units/abt_decode.sv
 rtl/units/abt_filter_tap.sv

@@ -2,45 +2,39 @@
 module abt_tag_flat
   import abt_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       sub_in_valid,
-    input  subpass_t                                   sub_in_data,
-    output logic                                       sub_in_ready,
-    output logic                                       entry_out_valid,
-    output fp_entry_t                                  entry_out_data,
-    input  logic                                       entry_out_ready,
-    output logic                                       alloc_valid,
-    output logic        [   SLOT_W-1:0]                alloc_slot,
-    output logic        [LINE_VA_W-1:0]                alloc_line_va,
-    input  logic                                       alloc_ready,
-    input  logic                                       alloc_spare,
-    input  logic        [TAG_BANKS-1:0]                update_valid,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         sub_in_valid,
+    input  subpass_t                                     sub_in_data,
+    output logic                                         sub_in_ready,
+    output logic                                         entry_out_valid,
+    output fp_entry_t                                    entry_out_data,
+    input  logic                                         entry_out_ready,
+    output logic                                         alloc_valid,
+    output logic        [   SLOT_W-1:0]                  alloc_slot,
+    output logic        [LINE_VA_W-1:0]                  alloc_line_va,
+    input  logic                                         alloc_ready,
+    input  logic                                         alloc_spare,
+    input  logic        [TAG_BANKS-1:0]                  update_valid,
     input  logic        [TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
-    input  line_state_e [TAG_BANKS-1:0]                update_state,
-    input  logic        [TAG_BANKS-1:0]                update_xlate,
-    input  logic        [TAG_BANKS-1:0]                update_data_error,
-    input  logic        [TAG_BANKS-1:0][   SLOT_W-1:0] head_slot,
-    output line_state_e [TAG_BANKS-1:0]                head_state,
-    output logic        [TAG_BANKS-1:0]                head_state_bad,
-    output logic        [TAG_BANKS-1:0]                head_xlate,
-    output logic        [TAG_BANKS-1:0][LINE_VA_W-1:0] head_line_va,
-    output logic        [TAG_BANKS-1:0]                head_data_error,
-    output logic        [TAG_BANKS-1:0]                head_tag_bad,
-    input  logic                                       release_valid,
-    input  logic        [TAG_BANKS-1:0]                release_line,
-    input  logic        [TAG_BANKS-1:0][   SLOT_W-1:0] release_slot,
-    input  cfg_t                                       cfg,
-    input  logic                                       texel_inval_pending,
-    input  logic                                       desc_inval_pending,
-    input  logic                                       desc_inval_go,
-    input  logic                                       tlb_inval_req,
-    output logic                                       texel_inval_done,
-    output logic                                       desc_inval_done,
-    output logic                                       warps_idle,
-    input  logic                                       fifo_empty,
-    output err_count_t                                 err_event,
-    output perf_count_t                                perf_event
+    input  line_state_e [TAG_BANKS-1:0]                  update_state,
+    input  logic        [TAG_BANKS-1:0]                  update_xlate,
+    input  logic        [TAG_BANKS-1:0]                  update_data_error,
+    input  logic        [TAG_BANKS-1:0][     SLOT_W-1:0] head_slot,
+    output line_state_e [TAG_BANKS-1:0]                  head_state,
+    output logic        [TAG_BANKS-1:0]                  head_state_bad,
+    output logic        [TAG_BANKS-1:0]                  head_xlate,
+    output logic        [TAG_BANKS-1:0][  LINE_VA_W-1:0] head_line_va,
+    output logic        [TAG_BANKS-1:0]                  head_data_error,
+    output logic        [TAG_BANKS-1:0]                  head_tag_bad,
+    input  logic                                         release_valid,
+    input  logic        [TAG_BANKS-1:0]                  release_line,
+    input  logic        [TAG_BANKS-1:0][     SLOT_W-1:0] release_slot,
+    input  logic                                         texel_inval_pending,
+    output logic                                         texel_inval_done,
+    input  logic                                         fifo_empty,
+    output err_count_t                                   err_event,
+    output perf_count_t                                  perf_event
 );
   abt_stream_if #(
       .payload_t(subpass_t)
@@ -91,14 +85,8 @@ module abt_tag_flat
   assign line.release_line = release_line;
   assign line.release_slot = release_slot;
 
-  assign ctrl.cfg = cfg;
   assign ctrl.texel_inval_pending = texel_inval_pending;
-  assign ctrl.desc_inval_pending = desc_inval_pending;
-  assign ctrl.desc_inval_go = desc_inval_go;
-  assign ctrl.tlb_inval_req = tlb_inval_req;
   assign texel_inval_done = ctrl.texel_inval_done;
-  assign desc_inval_done = ctrl.desc_inval_done;
-  assign warps_idle = ctrl.warps_idle;
 
   abt_tag u_unit (
       .clk(clk),

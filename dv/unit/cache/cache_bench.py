@@ -121,6 +121,9 @@ class MissModel:
             drive["update"] = (ct.LINE_PENDING, 0)
             job["step"] = "beat0"
             job["due"] = cycle + self.rng.randint(*self.latency)
+        elif job["step"] == "ready":
+            drive["update"] = (ct.LINE_READY, 0)
+            self.finish(job)
         elif kind == "xlate":
             drive["update"] = (ct.LINE_ERROR, 1)
             self.finish(job)
@@ -136,11 +139,12 @@ class MissModel:
             job["due"] = cycle + 1
         else:
             drive["fill"] = (1, job["va"])
-            drive["update"] = (ct.LINE_READY, 0)
             if job["refetch"] and self.corrupt_refetches > 0:
                 self.corrupt_refetches -= 1
                 drive["corrupt"] = True
-            self.finish(job)
+            # Like the miss table's output register, READY follows the last beat by a cycle
+            job["step"] = "ready"
+            job["due"] = cycle + 1
         return drive
 
     def finish(self, job):
@@ -410,7 +414,13 @@ class CacheBench:
     # Error injection
 
     def flip_data(self, slot, bank, bits):
-        handle = self.dut.u_data.u_store.g_bank[bank].u_ram.mem[slot]
+        # A row that still waits in its bank's fill register is flipped there, so that both the
+        # RAM and a read that takes the fill register see the error
+        store = self.dut.u_data.u_store.g_bank[bank]
+        if int(store.write_q.value) and int(store.row_q.value) == slot:
+            handle = store.code_q
+        else:
+            handle = store.u_ram.mem[slot]
         value = int(handle.value)
         for bit in bits:
             value ^= 1 << bit

@@ -25,3 +25,5 @@ rtl/chk/abt_miss_chk.sv
 rtl/chk/abt_miss_refetch_chk.sv
 rtl/chk/abt_miss_prop_chk.sv
 rtl/chk/abt_utlb_chk.sv
+syn/flat/abt_utlb_flat.sv
+syn/flat/abt_miss_flat.sv
