@@ -35,6 +35,13 @@ module abt_miss_prop_chk
     input logic [    FILL_ENTRIES:0] queued,
     input logic [         ENTRY_W:0] queue_count,
     input logic [         ENTRY_W:0] queue_read_ptr,
+    input logic [         ENTRY_W:0] queue_write_ptr,
+    input logic [  FILL_ENTRIES-1:0] xlate_waiting,
+    input logic                      xlate_take,
+    input logic [       ENTRY_W-1:0] xlate_take_entry,
+    input logic [  FILL_ENTRIES-1:0] ar_waiting,
+    input logic                      ar_take,
+    input logic [       ENTRY_W-1:0] ar_take_entry,
     input logic [         ENTRY_W:0] queue_storage    [FILL_ENTRIES+1]
 );
   localparam int unsigned CANDIDATES = FILL_ENTRIES + 1;
@@ -257,6 +264,55 @@ module abt_miss_prop_chk
 
   a_close_bus_order :
   assert property (@(posedge clk) disable iff (!rst_n) close_take |-> !order_broken);
+
+  // The queue's count and pointers agree
+  logic [ENTRY_W+1:0] queue_end;
+
+  assign queue_end = ((ENTRY_W + 2)'(queue_read_ptr) + (ENTRY_W + 2)'(queue_count)
+                      >= (ENTRY_W + 2)'(CANDIDATES))
+      ? (ENTRY_W + 2)'(queue_read_ptr) + (ENTRY_W + 2)'(queue_count) - (ENTRY_W + 2)'(CANDIDATES)
+      : (ENTRY_W + 2)'(queue_read_ptr) + (ENTRY_W + 2)'(queue_count);
+
+  a_close_queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_count <= (ENTRY_W + 1)'(CANDIDATES)) && (queue_read_ptr < (ENTRY_W + 1)'(CANDIDATES))
+      && ((ENTRY_W + 2)'(queue_write_ptr) == queue_end));
+
+  // The round-robin picks that the progress proof measures: while an entry waits for its
+  // translation or for the AR queue, at most 127 other entries are picked ahead of it
+  logic [ENTRY_W-1:0] xlate_passed_q[FILL_ENTRIES];
+  logic [ENTRY_W-1:0] ar_passed_q   [FILL_ENTRIES];
+  logic [FILL_ENTRIES-1:0] xlate_overtaken;
+  logic [FILL_ENTRIES-1:0] ar_overtaken;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FILL_ENTRIES; e++) begin
+      if (!rst_n || !xlate_waiting[e]) begin
+        xlate_passed_q[e] <= '0;
+      end else if (xlate_take && (xlate_take_entry != ENTRY_W'(e))) begin
+        xlate_passed_q[e] <= xlate_passed_q[e] + 1'b1;
+      end
+      if (!rst_n || !ar_waiting[e]) begin
+        ar_passed_q[e] <= '0;
+      end else if (ar_take && (ar_take_entry != ENTRY_W'(e))) begin
+        ar_passed_q[e] <= ar_passed_q[e] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < FILL_ENTRIES; e++) begin
+      xlate_overtaken[e] = xlate_waiting[e] && xlate_take && (xlate_take_entry != ENTRY_W'(e))
+                           && (xlate_passed_q[e] == ENTRY_W'(FILL_ENTRIES - 1));
+      ar_overtaken[e] = ar_waiting[e] && ar_take && (ar_take_entry != ENTRY_W'(e))
+                        && (ar_passed_q[e] == ENTRY_W'(FILL_ENTRIES - 1));
+    end
+  end
+
+  a_xlate_pick_fair :
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_overtaken == '0);
+  a_ar_pick_fair :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_overtaken == '0);
 endmodule
 
 bind abt_miss abt_miss_prop_chk u_prop_chk (
@@ -291,5 +347,12 @@ bind abt_miss abt_miss_prop_chk u_prop_chk (
     .queued(u_close.queued_q),
     .queue_count(u_close.queue_count),
     .queue_read_ptr(u_close.u_queue.read_ptr),
+    .queue_write_ptr(u_close.u_queue.write_ptr),
+    .xlate_waiting(entry_xlate),
+    .xlate_take(x0_fill),
+    .xlate_take_entry(x_entry),
+    .ar_waiting(entry_ar),
+    .ar_take(a0_go),
+    .ar_take_entry(a_entry),
     .queue_storage(u_close.u_queue.storage)
 );
