@@ -17,7 +17,7 @@ moves to the list at the end.
 |---|---|---|---|---|---|---|---|
 | M01 | rtl/units/abt_dsc.sv:626 | control | invert-rhs | `samp_valid[read.samp_entry] <= 1'b0;` | `samp_valid[read.samp_entry] <= ~(1'b0);` | unit:dsc | line gone |
 | M02 | rtl/units/abt_regs.sv:293 | control | or-to-and | `status[3] = texel_pending \|\| desc_pending \|\| tlb_pending;` | `status[3] = texel_pending && desc_pending \|\| tlb_pending;` | unit:ctrl | killed by unit:ctrl:inv_busy_per_bit |
-| M03 | rtl/units/abt_fpfifo.sv:205 | control | not-drop | `if (!rd.rewind) begin` | `if (rd.rewind) begin` | unit:cache | killed by unit:cache:same_line_twice |
+| M03 | rtl/units/abt_fpfifo.sv:205 | control | not-drop | `if (!rd.rewind) begin` | `if (rd.rewind) begin` | unit:cache | line gone |
 | M04 | rtl/units/abt_addr_split.sv:79 | control | eq-to-ne | `last_take = (remaining & ~take) == '0;` | `last_take = (remaining & ~take) != '0;` | unit:addr | killed by unit:addr:test_one_texel_level |
 | M05 | rtl/units/abt_dsc_level.sv:86 | control | invert-rhs | `step <= STEP_IDLE;` | `step <= ~(STEP_IDLE);` | unit:dsc | killed by unit:dsc:hits_and_fills |
 | M06 | rtl/units/abt_miss_refetch.sv:232 | control | invert-rhs | `state_q <= REFETCH_CLOSE;` | `state_q <= ~(REFETCH_CLOSE);` | unit:miss | killed by unit:miss:refetch_lost_before_pending |
@@ -26,7 +26,7 @@ moves to the list at the end.
 | M09 | rtl/units/abt_miss_route.sv:107 | control | eq-to-ne | `assign refetch_beat = valid_q && (id_q == ARID_REFETCH) && refetch_wait;` | `assign refetch_beat = valid_q && (id_q != ARID_REFETCH) && refetch_wait;` | unit:miss | killed by unit:miss:refetches |
 | M10 | rtl/units/abt_cube.sv:276 | control | minus-to-plus | `if (short_valid[DIFF_READY-1]) begin` | `if (short_valid[DIFF_READY+1]) begin` | unit:lod | line gone |
 | M11 | rtl/units/abt_dsc.sv:308 | control | not-drop | `end else if (!samp_hit) begin` | `end else if (samp_hit) begin` | unit:dsc | killed by unit:dsc:hits_and_fills |
-| M12 | rtl/units/abt_cube.sv:276 | control | eq-to-ne | `assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | `assign exit_cube = (delay_out.tex.view != VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | unit:lod | killed by unit:lod:test_cube_faces |
+| M12 | rtl/units/abt_cube.sv:276 | control | eq-to-ne | `assign exit_cube = (delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | `assign exit_cube = (delay_out.tex.view != VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK);` | unit:lod | line gone |
 | M13 | rtl/units/abt_regs.sv:353 | control | not-drop | `assign pslverr = access && !mapped;` | `assign pslverr = access && mapped;` | unit:ctrl | killed by unit:ctrl:reset_values |
 | M14 | rtl/units/abt_miss_route.sv:143 | control | invert-rhs | `assign fill_valid = fill_valid_q;` | `assign fill_valid = ~(fill_valid_q);` | unit:miss | line gone |
 | M15 | rtl/units/abt_miss_pick.sv:27 | control | invert-rhs | `first_any = INDEX_W'(bit_index);` | `first_any = ~(INDEX_W'(bit_index));` | unit:miss | killed by unit:miss:fills |
@@ -51,6 +51,8 @@ moves to the list at the end.
 | M34 | rtl/units/abt_data_pass.sv:181 | data | invert-rhs | `pass_emit.fault_va = bus_va_next;` | `pass_emit.fault_va = ~(bus_va_next);` | unit:cache | killed by unit:cache:same_line_twice |
 | M35 | rtl/units/abt_cube_layer.sv:19 | data | invert-rhs | `assign mantissa = {1'b1, r[22:0]};` | `assign mantissa = ~({1'b1, r[22:0]});` | unit:lod | killed by unit:lod:test_lane_mask_and_status |
 | M36 | rtl/units/abt_tag.sv:406 | control | invert-rhs | `err_next[CNT_META_ERROR] = EVENT_W'(meta_sent);` | `err_next[CNT_META_ERROR] = ~(EVENT_W'(meta_sent));` | unit:cache | killed by unit:cache:refcount_errors |
+| M37 | rtl/units/abt_dsc_faults.sv:55 | control | invert-rhs | `border_fault_in = '0;` | `border_fault_in = ~('0);` | unit:dsc | waiting |
+| M38 | rtl/units/abt_dsc_meta.sv:312 | control | invert-rhs | `samp_valid_q <= '0;` | `samp_valid_q <= ~('0);` | unit:dsc | waiting |
 
 ## Notes on the results
 
@@ -65,6 +67,10 @@ Their lines and faults are the same.
 
 The data store was split into its head check, check stage and pass assembly,
 so M24 and M34 name abt_data_pass.sv now, with the same lines and faults.
+
+The lines of M03 and M12 are gone since the footprint FIFO and the cube front
+stall on register copies, so M37 and M38 were drawn by the same script to bring
+the rows that run back to 30.
 
 M34 survived its first run, because the cache bench checked the fault address
 of a pass only for translation faults. The bench now also expects the address
