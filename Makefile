@@ -45,5 +45,7 @@ clean:
 
 include dv/mutants/Makefile.frag
 -include syn/Makefile.frag
+-include syn/Makefile.pnr.frag
+-include dv/gatesim/Makefile.frag
 -include formal/Makefile.frag
 -include dv/coverage/Makefile.frag

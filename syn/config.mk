@@ -45,3 +45,11 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
+
+# Layout
+# Setup repair works through every failing endpoint, not the flow's default
+# share of them, because a layout passes only without a negative slack
+export TNS_END_PERCENT = 100
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_DIR)/pnr_cts_repair.tcl
+export HOLD_SLACK_MARGIN ?= 5

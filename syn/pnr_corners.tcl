@@ -1,0 +1,64 @@
+# Per-corner timing, size and routing state of one finished layout
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# The flow's final report gives the worst slack over both corners only
+if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set parasitics spef
+} else {
+  estimate_parasitics -global_routing
+  set parasitics global_route
+}
+set_propagated_clock [all_clocks]
+
+# Size without fillers, taps and decaps
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+set area 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]] } {
+    continue
+  }
+  incr cells
+  if { [$master isBlock] } {
+    incr macros
+  }
+  set area [expr { $area + [$master getWidth] * [$master getHeight] }]
+}
+set dbu [$block getDbUnitsPerMicron]
+set area [expr { double($area) / $dbu / $dbu }]
+
+# Signal nets with two or more pins and no routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins >= 2 && [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+
+set report [open $::env(REPORTS_DIR)/abt_layout.rpt w]
+puts $report "top $::env(DESIGN_NAME)"
+puts $report "parasitics $parasitics"
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report [format "area %.1f" $area]
+puts $report "unrouted $unrouted"
+foreach corner $::env(CORNERS) {
+  puts $report [format "setup_%s %.1f" $corner [worst_slack -corner $corner -max]]
+  puts $report [format "hold_%s %.1f" $corner [worst_slack -corner $corner -min]]
+}
+close $report
+
+foreach corner $::env(CORNERS) {
+  report_checks -corner $corner -path_delay max -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/abt_layout_${corner}_setup.rpt
+  report_checks -corner $corner -path_delay min -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/abt_layout_${corner}_hold.rpt
+}
