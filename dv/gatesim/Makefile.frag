@@ -1,0 +1,27 @@
+# make gatesim: gate-level simulation of the make synth netlist in Icarus
+# Verilog with the ASAP7 cell models; the whole block by default, a unit with
+# GATESIM_TOP=abt_regs; not part of CI
+GATESIM_TOP ?= abt_tmu
+GATESIM_NETLIST ?= $(BUILD)/synth/$(GATESIM_TOP)/results/asap7/$(GATESIM_TOP)/base/1_2_yosys.v
+GATESIM_BUILD ?= $(BUILD)/gatesim/$(GATESIM_TOP)
+GATESIM_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# Tests run after the reset check
+GATESIM_TEST_abt_tmu = --top abt_tmu --tests dv/gatesim --module test_gate_bilinear
+# The parity test of the micro-TLB flips a bit of an internal register, which
+# the netlist does not keep, so it stays with the RTL bench
+GATESIM_TEST_abt_utlb = --top abt_utlb_flat --bench abt_utlb_tb \
+  --rename xlate_req_=req_ xlate_rsp_=rsp_ \
+  --tie cfg texel_inval_pending desc_inval_pending desc_inval_go \
+  --tests dv/unit/utlb --module test_utlb \
+  --testcase hits_and_page_sizes hit_rate merged_walks eight_walks faults invalidate random_traffic
+
+.PHONY: gatesim
+
+gatesim:
+	python3 dv/gatesim/reset_check.py --netlist $(GATESIM_NETLIST) --unit $(GATESIM_TOP) \
+	  --build $(GATESIM_BUILD)/reset --cells $(GATESIM_CELLS)
+	$(if $(GATESIM_TEST_$(GATESIM_TOP)),$(PYTHON) dv/gatesim/run_cocotb.py \
+	  --netlist $(GATESIM_NETLIST) --build $(GATESIM_BUILD)/test --cells $(GATESIM_CELLS) \
+	  $(GATESIM_TEST_$(GATESIM_TOP)))
