@@ -1,9 +1,9 @@
 # Timing repair after clock tree synthesis, in place of the flow's own
 #
 # Every input port has a hold budget of 20 ps against a clock that reaches the
-# flops some 90 ps later, so hold repair needs a delay buffer or two on most
-# input bits. That is more than the flow's cap of 20% of the instances, so we
-# run the same repair here with the cap raised.
+# flops about 80 ps later at the fast corner, so hold repair needs a few
+# buffers on most input bits. That is more than the flow's cap of 20% of the
+# instances, so we run the same repair here with the cap raised.
 repair_timing_helper -max_buffer_percent 100
 
 set result [catch { detailed_placement } message]
