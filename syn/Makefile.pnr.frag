@@ -16,6 +16,6 @@ pnr:
 	$(LAYOUT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
 	python3 syn/pnr_report.py $(LAYOUT_REPORTS)
 
-# Summary of every finished layout under build/pnr
+# Summary of every layout under build/pnr that reached the flow's final report
 pnr-report:
-	python3 syn/pnr_report.py $(wildcard $(BUILD)/pnr/*/reports/asap7/*/base)
+	python3 syn/pnr_report.py $(subst /logs/,/reports/,$(dir $(wildcard $(BUILD)/pnr/*/logs/asap7/*/base/6_report.log)))

@@ -73,9 +73,10 @@ def main():
             if float(values[slack]) < 0:
                 errors.append(f"{values['top']}: {slack} slack {values[slack]} ps")
     header = ["top", "cells", "area"] + SLACKS + ["drc", "unrouted"]
-    print("  ".join(f"{column:>12}" for column in header))
+    width = max(len(str(values["top"])) for values in rows)
+    print(f"{'top':<{width}}" + "".join(f"{column:>11}" for column in header[1:]))
     for values in rows:
-        print("  ".join(f"{str(values[column]):>12}" for column in header))
+        print(f"{values['top']:<{width}}" + "".join(f"{str(values[column]):>11}" for column in header[1:]))
     if errors:
         fail("; ".join(errors))
 

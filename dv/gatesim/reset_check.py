@@ -23,12 +23,12 @@ BLOCK = {
     "prdata": (0, None),
     "irq": (0, 0),
 }
-# Units: nothing has been accepted yet, so no valid, request, parked warp or
-# overflow is raised
+# Units: nothing has been accepted yet, so no valid, request, completion,
+# error, parked warp or overflow is raised
 UNIT_RULES = [
     (r"pready", (0, 1)),
     (r"pslverr|irq|.*parked|overflow", (0, 0)),
-    (r".*valid|.*_req|.*_go|pop|clear_overflow|.*_pending", (0, 0)),
+    (r".*valid|.*_req|.*_go|pop|clear_overflow|.*_pending|done|.*_error", (0, 0)),
     (r".*ready", (None, None)),
 ]
 
