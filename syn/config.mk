@@ -50,6 +50,9 @@ export MACRO_PLACE_HALO = 2 2
 # Setup repair works through every failing endpoint, not the flow's default
 # share of them, because a layout passes only without a negative slack
 export TNS_END_PERCENT = 100
+
+# Repair after clock tree synthesis runs from our own script, which lifts the
+# flow's cap on hold buffers
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_DIR)/pnr_cts_repair.tcl
 export HOLD_SLACK_MARGIN ?= 5
