@@ -20,7 +20,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.md")
 EQY = Path(__file__).with_name("eqy")
-COPIED = ("rtl", "dv", "Makefile")
+# The unit benches build on the flat shells of syn/flat
+COPIED = ("rtl", "dv", "syn/flat", "Makefile")
 IGNORED = shutil.ignore_patterns("__pycache__", "sim_build", "*.xml", "*.vcd", "*.fst", "*.log")
 COLUMNS = ("id", "location", "kind", "operator", "old", "new", "test", "result")
 LEFT = ("line gone", "no build")
