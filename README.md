@@ -24,9 +24,10 @@ The ports, registers, memory layouts and every arithmetic step are specified in
 `doc/interface.rst`. `doc/microarchitecture.rst` explains the units,
 `doc/design_review.rst` keeps the review of the plan and of later changes,
 `doc/testplan.rst` describes the testbench and its cover points,
-`formal/README.rst` the proofs, `syn/README.rst` the synthesis set-up, and
-`model/` holds the Murphi models of the cache line life cycle. Software sees
-the block through `include/abt_tmu_regs.h`.
+`formal/README.rst` the proofs, `syn/README.rst` the synthesis and layout
+set-up with their results, `dv/gatesim/README.rst` the gate-level simulation,
+and `model/` holds the Murphi models of the cache line life cycle. Software
+sees the block through `include/abt_tmu_regs.h`.
 
 ## Features
 
@@ -65,12 +66,17 @@ NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`)
 | `make format` | runs `verible-verilog-format` over every hand-written RTL and checker file |
 | `make model` | the Murphi models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis and timing before placement of the block or one unit (`SYNTH_TOP=abt_filter`), not run in CI |
+| `make pnr` | the OpenROAD flow from synthesis to the final report for one top (`LAYOUT_TOP=abt_ret`), timed at WC and BC and checked by `syn/pnr_report.py`, not run in CI |
+| `make gatesim` | a synthesized or routed netlist in Icarus from unknown values: the reset check, and cocotb tests on gates, not run in CI |
 
 `.ci/run` installs the Python packages into `build/venv` and runs lint, elab,
 formal, every mutant row, and then the test suite through `make coverage`,
-whose last line is the test count. On a clean clone on an 8-core machine the
-whole of `.ci/run` took 29 minutes (formal about 4, mutants 7, the suite
-under coverage 17) while synthesis runs and other builds shared the machine.
+whose last line is the test count. The test runner starts the unit benches
+and the top-level simulations from one pool, longest first, and runs its
+longest modules as one simulation per test. On a clean clone on an idle
+8-core machine, with an empty HOME and `CI=true`, the whole of `.ci/run` took
+18 minutes (1,071 s): the suite under coverage 637 s, the mutants 251 s, and
+the installs, lint, elab and the ten proofs the rest.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
 
@@ -93,26 +99,30 @@ beside it. Targets are the customer's.
 | Worst error against the float64 equations, every format, N = 1 to 16 | 1 code UNORM8, 2 ULP FP16 | 0.31 of the bound | top:test_review:test_accuracy_every_probe_count |
 | Double-bit error on a line filled for the same warp, isolated warp, acceptance to last result | 600 cycles | 591 | top:test_ecc:test_data_double_bit_fill |
 | Double-bit error on a resident line, isolated warp | 600 cycles | 330 | top:test_ecc:test_data_double_bit_resident |
-| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 36 detections, 320 cycles worst | top:test_ecc_rate:test_data_error_rate |
+| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 62 detections in 759,688 word reads, 558 cycles worst | top:test_ecc_rate:test_data_error_rate |
 | 16x anisotropic trilinear warps in every slot, error in a warp's first sub-pass, detection to last result | reported, not bounded | 1,305 (one error), 1,572 (two errors) | top:test_ecc_rate:test_anisotropic_recovery |
 | Miss, tag stage allocation to AR with a TLB hit | about 6 cycles | 4 | unit:miss:miss_latency |
 | Warp beat 0 to the AR of its first miss, at the ports | reported | 38 cycles | top:test_perf:test_miss_latency |
-| Line fills in flight | 128 | 128 | top:test_ordering:test_fills_outstanding |
+| Line fills in flight, held by the L2 model until the figure is reached | 128 | exactly 128, ARIDs 0x00 to 0x7F | top:test_ordering:test_fills_outstanding |
+| Reset with every fill in flight, then clean traffic against the model | 128 | 128 fills and a refetch outstanding at the reset, every later result right | top:test_ordering:test_reset_many_fills |
+| Translation walks in flight, held by the MMU model | 8 | exactly 8 | top:test_memory:test_walks_outstanding |
 
 Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 97.28% | make coverage |
-| RTL branch coverage over the whole suite, checkers excluded | 90% | 95.34% | make coverage |
+| RTL line coverage over the whole suite, checkers excluded | 90% | 97.44% | make coverage |
+| RTL branch coverage over the whole suite, checkers excluded | 90% | 95.80% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
-| SymbiYosys proofs | pass | 8 of 8 pass: 6 full (result return, footprint FIFO, miss table, data-store head, tag bank, tag stage reference counts) and 2 bounded (front end at depths 16 and 18) | make formal |
-| Murphi models, each within five minutes | pass | both pass: line protocol 1,221,828 states in 23 to 37 s, tag pipeline 414,478 states in 90 to 114 s, 8 threads on a loaded machine | make model |
-| Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29), 425 s with 6 jobs | make mutants |
+| SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 4,545 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
+| Murphi models, each within five minutes | pass | all three runs pass: line protocol 1,221,828 states in 27 s, tag pipeline with the update register 865,124 states in 195 s, the same with a texel cache invalidate 377,482 states in 86 s, 8 threads on a loaded machine | make model |
+| Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29), 251 s with 6 jobs | make mutants |
 
-The mutant table holds 36 rows. The lines of M01, M07, M10, M14, M17 and M20
-are gone since the filter, descriptor cache and miss table were rebuilt, so
-M31 to M36 were drawn by the same script to bring the rows that run back to 30.
+The mutant table holds 38 rows. The lines of M01, M07, M10, M14, M17 and M20
+are gone since the filter, descriptor cache and miss table were rebuilt, and
+those of M03 and M12 since the footprint FIFO and the cube front stall on
+register copies, so M31 to M38 were drawn by the same script to bring the rows
+that run back to 30.
 
 The model checks itself over 3,000 random quads as well (0.31 of the bound,
 `python -m model.selfcheck` in `dv/tb`).
@@ -121,63 +131,128 @@ The model checks itself over 3,000 random quads as well (0.31 of the bound,
 
 `make synth` runs the OpenROAD flow's synthesis on ASAP7 with the slang front
 end and times the netlist at the slow corner (WC) before placement, against
-the 3,125 ps clock. `syn/README.rst` gives the set-up. Each unit was
+the 3,125 ps clock. `syn/README.rst` gives the set-up. Each unit is
 synthesized on its own from the same config and SDC through its flat-port
 shell (`make synth SYNTH_TOP=<unit>`). Area is in square micrometres with the
 macros, slack in picoseconds, and a positive slack meets 320 MHz.
 
-| Unit | Cells | Area | Macros | Worst slack |
-|---|---|---|---|---|
-| abt_fe | 72,542 | 43,057.1 | 12 | +1,079.0 |
-| abt_dsc | 126,561 | 23,763.7 | 4 | +933.2 |
-| abt_cube | 377,429 | 54,410.3 | 25 | +455.0 |
-| abt_lod | 48,193 | 7,179.3 | 0 | +1,362.6 |
-| abt_addr | 173,217 | 22,809.8 | 0 | +1,259.1 |
-| abt_miss | 56,382 | 8,312.9 | 6 | +1,290.4 |
-| abt_utlb | 23,980 | 3,545.1 | 0 | +1,653.5 |
-| abt_decode | 199,975 | 22,828.2 | 0 | +740.3 |
-| abt_filter | 462,694 | 57,115.9 | 2 | +463.7 |
-| abt_ret | 3,819 | 611.3 | 0 | +1,276.9 |
-| abt_fault | 6,437 | 1,383.9 | 2 | +1,377.5 |
-| abt_regs | 10,992 | 1,325.7 | 0 | +1,059.8 |
-| abt_tag | 175,524 | 23,356.2 | 0 | +498.2 |
-| abt_fpfifo | 16,198 | 16,556.4 | 52 | +1,242.6 |
-| abt_data | 79,912 | 23,052.8 | 48 | +923.5 |
-| abt_tmu (whole block) | 2,014,497 | 332,157.7 | 151 | −229.8 |
+The table is not yet one set of figures. The miss table and data store rows
+were run on their current RTL. Every other row, and the whole block, come from
+earlier runs, each on the RTL as it stood then, and several of those units
+have changed since (the last column says how).
 
-The cube, LOD and addressing rows come from one set of runs of the committed
-configuration on the same sources, which maps each unit flat with the flow's
-speed ABC script and without resource sharing. The front end, register and miss
-rows were run the same way on the final RTL, and the data store row on the RTL
-with its last change. The other rows were run earlier, each on the unit as it
-stood then. The tag stage, FIFO, data store and whole block were run with the
-flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`), which maps each kept
-module on its own. Flat, the tag stage did not finish ABC in 45 minutes, and
-the whole block took 126 minutes of ABC over 495 kept modules. No unit has a
-failing path in its own run. The whole block has one, between the miss table
-and the tag stage (see the known issues), so no timing exception is written and
-no stage was added for timing. The filter before its rebuild did not finish
-`make synth` (ABC stopped after 27 minutes at 14 GB), so its size before and
-after is compared in Yosys word-level cells (`read_slang`, `proc`, `flatten`,
-`opt -fast`, `wreduce`, `alumacc`, `stat` on `abt_filter_flat`): 95,446 cells
-with 2,338 adders and 440 multipliers before, 10,885 cells with 588 adders and
-276 multipliers after.
+| Unit | Cells | Area | Macros | Worst slack | RTL of the run |
+|---|---|---|---|---|---|
+| abt_fe | 72,542 | 43,057.1 | 12 | +1,079.0 | before its registered pick and stall copies |
+| abt_dsc | 126,561 | 23,763.7 | 4 | +933.2 | earlier |
+| abt_cube | 377,429 | 54,410.3 | 25 | +455.0 | before its stall copies |
+| abt_lod | 48,193 | 7,179.3 | 0 | +1,362.6 | before its stall copies |
+| abt_addr | 173,217 | 22,809.8 | 0 | +1,259.1 | before its stall copies |
+| abt_miss | 63,978 | 9,328.8 | 6 | +1,307.7 | current, flat |
+| abt_utlb | 23,980 | 3,545.1 | 0 | +1,653.5 | earlier |
+| abt_decode | 199,975 | 22,828.2 | 0 | +740.3 | before its stall copies |
+| abt_filter | 462,694 | 57,115.9 | 2 | +463.7 | before its stall copies |
+| abt_ret | 3,819 | 611.3 | 0 | +1,276.9 | earlier |
+| abt_fault | 6,437 | 1,383.9 | 2 | +1,377.5 | earlier |
+| abt_regs | 10,992 | 1,325.7 | 0 | +1,059.8 | earlier |
+| abt_tag | 175,524 | 23,356.2 | 0 | +498.2 | before the registered line update, hierarchical |
+| abt_fpfifo | 16,198 | 16,556.4 | 52 | +1,242.6 | before its enable copies, hierarchical |
+| abt_data | 84,672 | 24,156.3 | 48 | +1,053.1 | current but for a two-line head check change, hierarchical |
+| abt_tmu (whole block) | 2,014,497 | 332,157.7 | 151 | −229.8 | before every change of this release, hierarchical |
+
+The whole block was last synthesized with `SYNTH_HIERARCHICAL=1`, which maps
+each kept module on its own. Flat, it did not finish ABC in two attempts, and
+hierarchical it took 126 minutes of ABC over 495 kept modules and over three
+hours in all. Its one failing path ran from the miss table's refetch word
+through its SECDED decoder and the update selection to every line-state flop
+of the four tag banks. That update now leaves the miss table from a register
+with one copy per tag bank and is decoded in each bank, and the stall enables
+of the wide pipelines, the front end's pick and the footprint FIFO's loads come
+from register copies (the fan-out counts of `python3 syn/fanout.py <unit>` are
+in `syn/README.rst`). The whole block has not been synthesized since, so its
+timing on the current RTL is not known. The block now passes the flow's
+memory check at the default 4,096 bits, flat (250 memories, largest 4,096
+bits) and hierarchical (283 memories, largest 4,050 bits), both runs stopped
+once past the check. No timing exception is written.
+
+The filter before its rebuild did not finish `make synth` (ABC stopped after
+27 minutes at 14 GB), so its size before and after is compared in Yosys
+word-level cells (`read_slang`, `proc`, `flatten`, `opt -fast`, `wreduce`,
+`alumacc`, `stat` on `abt_filter_flat`): 95,446 cells with 2,338 adders and
+440 multipliers before, 10,885 cells with 588 adders and 276 multipliers after.
+
+## Layout
+
+The block is two million cells, too large to lay out whole here, so `make pnr`
+lays it out unit by unit: a unit of up to about 25,000 cells whole, a larger
+one as sub-modules with flat ports. Each run uses `syn/config.mk` and
+`syn/constraint.sdc`, the same files as `make synth`, routes to the end and
+times the final database with extracted parasitics at the slow (WC) and fast
+(BC) corners, with separate minimum and maximum delays on every port and no
+timing exception. `syn/pnr_report.py` (run by `make pnr` and `make
+pnr-report`) fails on a missing report or section, a line it cannot parse, an
+unrouted net, a router DRC violation or a negative slack.
+
+| Top | What it is | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC |
+|---|---|---|---|---|---|---|---|---|
+| abt_ret | whole unit | 6,275 | 802.6 | +1,181.6 | +23.5 | +1,385.5 | +16.8 | 0 |
+| abt_fault | whole unit | 9,547 | 1,645.9 | +1,170.3 | +61.4 | +1,372.0 | +3.5 | 0 |
+| abt_regs | whole unit | 12,448 | 1,452.7 | +495.1 | +47.7 | +1,064.4 | +23.5 | 0 |
+| abt_utlb | whole unit | 24,684 | 3,697.4 | +1,140.0 | +100.1 | +1,776.3 | +40.6 | 0 |
+| abt_dsc_fill | sub-module of abt_dsc (with abt_dsc_level) | 6,384 | 813.3 | +1,349.9 | +23.0 | +1,467.9 | +17.3 | 0 |
+
+Each row is `make pnr LAYOUT_TOP=<top>`, every net routed. Cells count the
+clock tree and the hold buffers but no fillers, taps or decaps. The
+`abt_fault` run started before the repair after clock tree synthesis moved
+into `syn/pnr_cts_repair.tcl`, so it used the flow's own repair and no hold
+margin, unlike the committed configuration. Not laid out yet: the rest of
+`abt_dsc` (`abt_dsc_meta` is 51,826 cells and sized by package constants,
+and `abt_dsc_fetch`, `abt_dsc_faults`, `abt_dsc_prefetch` and the unit's own
+queue and lookup have no flat-port top), and `abt_fe`, `abt_tag`, `abt_miss`,
+`abt_data`, `abt_fpfifo`, `abt_filter`, `abt_decode`, `abt_addr`, `abt_cube`
+and `abt_lod`, whose RTL changed in this release and which need sub-module
+tops or reduced sizes first.
+
+## Gate-level simulation
+
+`make gatesim` takes a netlist into Icarus with the platform's ASAP7 cell
+models and our own models of the four RAM macros. Every flop starts at X,
+reset is held for 8 cycles, and the check is that each control output is known
+and at its reset value in the first cycle after reset. It passes on the
+synthesized and the routed netlists of the five laid-out tops, and the
+micro-TLB's own bench (7 of its 8 tests, the eighth pokes a register the
+netlist does not keep) passes on both of its netlists. The whole-block test
+(three warps of RGBA8 bilinear with misses against the reference model,
+`dv/gatesim/test_gate_bilinear.py`) has run on RTL only, because no
+whole-block netlist of the current RTL exists.
+
+## Release status
+
+This is not release 1.0. The whole block has not been synthesized and timed on
+the current RTL, no whole-block netlist has been simulated, and ten units and
+most of the descriptor cache have no layout yet. No data corruption or hang is
+known.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a check not run or a part not
 yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
-so CI runs them without failing on them.
+so CI runs them without failing on them. No test is listed there now.
 
-- The whole block misses 3,125 ps before placement by 229.8 ps at the slow corner (`make synth SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=16384`, 2,014,497 cells). All 2,048 failing endpoints are line-state flops of the four tag banks (total negative slack 290,665 ps), on one path: the miss table's refetch word through its SECDED decoder and the close and update selection to the line update that the miss table sends the tag stage. One gate on it takes 1,556 ps because it drives the update of every line before any buffer is placed, and each unit's own run timed this port only against its 781 ps budget. Registering the update in the tag stage would cut the path and add one cycle from a fill's last beat to READY (the isolated recovery figure would become about 592 against 600), and placement's buffering may close most of it, but neither was tried. This run is of the RTL as it stood before the later fixes to the front end, descriptor cache, data store, result return, fault manager, registers and miss close pick, because a run takes over three hours. The first two flat attempts did not finish ABC, the third stopped at the flow's final check on a shared control modport (since split per unit), and the fourth was stopped unfinished.
-- The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. A count of the tag stage's and data store's cycles over that test (a monitor not kept in the tree) shows every pass split into exactly four sub-passes by the data-bank rule, so an 8-quad warp takes 1,024 sub-passes. The data bank of a texel is {y[1:0], x[2]}, and the four lanes, 16 texels apart, read the same banks of four different lines. The tag banks would allow about 3.1 sub-passes per pass, so no tag-bank mapping helps. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle needs its own design and was not attempted.
-- The isolated recovery figure, 591 cycles, is only 9 cycles inside its 600-cycle target. A line's last fill beat reaches a data-store read in 2 cycles (`unit:cache:fill_to_read`). A write-to-read bypass that saves one cycle was built and measured at 590 cycles, but the data store with it missed 3,125 ps by 74 ps before placement (`make synth SYNTH_TOP=abt_data`), on the fill slot input that drives all 48 RAM macros unbuffered, so it was not taken.
-- Two proofs of `make formal` are bounded. The front end's order and credits are proved to depths 16 and 18, which reach only the first warp, so slot reuse by later warps rests on the bound checkers in simulation. Their harness also drives its issue stall into the texel invalidate input, which the front end no longer reads, so these two checks never stall issue. A deeper and corrected version (credits to depth 28, through a slot's reuse) was written but not taken, because it came too late for a full CI run. The tag proofs inject no bit errors into the counts, and `tag_refcount.sby` drives one set with one tag. The miss table proof shows that no entry is lost or freed twice, not that every entry is freed in the end. That is checked in simulation only, by `unit:miss:close_starvation` and by the checker's bound of 257 closes that may start while an entry waits in CLOSE. A bounded-response proof under a fair environment passed against the round-robin close pick, but it is not in `make formal` (see the next item). It also needs a gap after each descriptor or sampler AR, because the specification gives table fetches priority over line fills on AR and limits them only to 16 outstanding of each kind.
-- `top:test_fault_bursts:test_fill_records_in_arrival_order` fails and is listed. LINE_BUS records of fills whose last beats arrive a cycle or two apart enter the fault queue in the order the close engine picks their entries, not in the order the beats arrived, as the specification requires. A queue of bus closes in arrival order was built and passed this test and the miss, cache and fault tests, but with it the miss table proof (`miss.sby`) failed its induction step, and a harness extended for the queue did not finish within the time limit, so the change was taken back.
+- The whole block has not been synthesized on the current RTL, so whether it meets 3,125 ps is not known, and no whole-block netlist exists for `make gatesim`'s reset check and bilinear test. A hierarchical run takes over three hours and needs the machine to itself, and the RTL changes that it should time (the registered line update, the data store's fill bypass and the stall enable copies) landed too late in this release for one. The last run, on older RTL, missed by 229.8 ps on the line update path that is now registered.
+- The unit rows of the synthesis table come from different RTL versions (see its last column), so they are not one set of figures yet.
+- Layouts exist for five tops only (see Layout). The ten units changed in this release and most of the descriptor cache have none.
+- Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
+- The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. Every pass of that test splits into four sub-passes, because the four lanes, 16 texels apart, read the same data banks ({y[1:0], x[2]}) of four different lines. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle was not attempted.
+- The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
+- Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 4,545 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
+- The Murphi tag pipeline model checks the texel cache invalidate against the update register at 4 sub-passes a run, not 5, to stay within five minutes. In that model every allocation writes its FIFO entry in the same clock, so an empty FIFO already means no fill is in flight, and removing the clear point's wait for the update register finds no error there.
+- The head check counts TAG_PARITY for every failing check whose failing line has a bad tag, while the specification counts it only when the tag is needed (a refetch that must translate again, or a record). No test reaches the difference.
+- A line whose walk faulted and whose tag parity then goes bad goes to the refetch entry, which closes it with the data flag, so its quads return DATA_ERROR and the case counts REFETCH (as the specification now says). Only a double-bit error or a bad state leads to a refetch that fetches.
 - A PENDING line whose state parity flips is not seen as PENDING by the tag stage's clear point, so a late fill could land on a reused slot. This needs two faults, which is outside the specification's fault model, as are both SECDED copies of a fill entry's slot failing at once.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
-- The injection tests find lines, FIFO entries, miss entries, TLB entries and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR.
-- One run of an earlier version of `top:test_soak:test_soak_fault_pressure` (seed 12345, 13 state-parity and 27 tag-parity flips) read REFETCH 2 with DATA_DBE 0 and STATE_PARITY 1. It was not reproduced after the stimulus changed. The soak tests now check that REFETCH never exceeds DATA_DBE plus STATE_PARITY and log the refetch AR cycles.
-- Error counter saturation at 0xFFFF_FFFF, the wrap of the performance counters and COUNTER_CHANGED on a saturated counter are not tested, because they need about 2^32 events.
+- The specification gives no minimum reset length. The tests and `make gatesim` hold reset for 1 to 8 cycles.
+- The injection tests find lines, FIFO entries, miss entries, TLB entries, counters and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR. cocotb keeps only the last write to a handle in a time step, so `DataStore.corrupt` on both words of one bank row keeps only the second flip; the ECC tests go through a helper that composes them, but eight other modules (test_refetch, test_ordering, test_fault_corners, test_fault_bursts, test_model_cases, test_soak, test_counters, test_counter_limits) still call it directly.
+- The update window tests once used a quad whose two lines shared data banks, so its pass split and its first sub-pass read the failing line before the clear point, and BUS_ERROR was the right answer there. The quad now keeps both lines in one sub-pass. The split case has no test of its own, because the model cannot predict which sub-pass reads first.
 - The descriptor prefetch drops a hint equal to the last one it queued, even when that one has left the queue, which costs a prefetch but never a wrong result.
 - The mutant draw treats `rewind` as data rather than control, may draw a line inside a reset branch, and draws only from `rtl/units`.

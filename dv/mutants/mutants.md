@@ -51,8 +51,8 @@ moves to the list at the end.
 | M34 | rtl/units/abt_data_pass.sv:181 | data | invert-rhs | `pass_emit.fault_va = bus_va_next;` | `pass_emit.fault_va = ~(bus_va_next);` | unit:cache | killed by unit:cache:same_line_twice |
 | M35 | rtl/units/abt_cube_layer.sv:19 | data | invert-rhs | `assign mantissa = {1'b1, r[22:0]};` | `assign mantissa = ~({1'b1, r[22:0]});` | unit:lod | killed by unit:lod:test_lane_mask_and_status |
 | M36 | rtl/units/abt_tag.sv:406 | control | invert-rhs | `err_next[CNT_META_ERROR] = EVENT_W'(meta_sent);` | `err_next[CNT_META_ERROR] = ~(EVENT_W'(meta_sent));` | unit:cache | killed by unit:cache:refcount_errors |
-| M37 | rtl/units/abt_dsc_faults.sv:55 | control | invert-rhs | `border_fault_in = '0;` | `border_fault_in = ~('0);` | unit:dsc | waiting |
-| M38 | rtl/units/abt_dsc_meta.sv:312 | control | invert-rhs | `samp_valid_q <= '0;` | `samp_valid_q <= ~('0);` | unit:dsc | waiting |
+| M37 | rtl/units/abt_dsc_faults.sv:55 | control | invert-rhs | `border_fault_in = '0;` | `border_fault_in = ~('0);` | unit:dsc | killed by unit:dsc:border_faults |
+| M38 | rtl/units/abt_dsc_meta.sv:312 | control | invert-rhs | `samp_valid_q <= '0;` | `samp_valid_q <= ~('0);` | unit:dsc | killed by unit:dsc:tag_parity |
 
 ## Notes on the results
 
