@@ -200,18 +200,28 @@ unrouted net, a router DRC violation or a negative slack.
 | abt_regs | whole unit | 12,448 | 1,452.7 | +495.1 | +47.7 | +1,064.4 | +23.5 | 0 |
 | abt_utlb | whole unit | 24,684 | 3,697.4 | +1,140.0 | +100.1 | +1,776.3 | +40.6 | 0 |
 | abt_dsc_fill | sub-module of abt_dsc (with abt_dsc_level) | 6,384 | 813.3 | +1,349.9 | +23.0 | +1,467.9 | +17.3 | 0 |
+| abt_miss_refetch | sub-module of abt_miss | 1,530 | 203.0 | +1,436.0 | +8.0 | +1,503.8 | +10.5 | 0 |
+| abt_miss_ar | sub-module of abt_miss | 4,121 | 1,023.6 | +827.0 | +24.4 | +1,235.6 | +0.4 | 0 |
+| abt_miss_xlate | sub-module of abt_miss | 2,353 | 262.1 | +1,005.6 | +6.8 | +1,306.4 | +12.0 | 0 |
+| abt_miss_slots | sub-module of abt_miss | 3,934 | 1,064.0 | +688.2 | +42.6 | +1,141.0 | +7.9 | 0 |
+| abt_lod_lane | one of the 4 lanes of abt_lod | 9,830 | 1,294.1 | +1,220.3 | +54.7 | +1,853.6 | +27.2 | 0 |
+| abt_filter_tap | one of the 20 multiply taps of abt_filter | 11,700 | 1,423.2 | +824.2 | +44.4 | +1,641.0 | +22.1 | 0 |
+| abt_addr_coord | one of the 8 axis units of abt_addr | 9,098 | 1,127.2 | +1,094.7 | +45.0 | +1,781.0 | +16.2 | 0 |
 
 Each row is `make pnr LAYOUT_TOP=<top>`, every net routed. Cells count the
 clock tree and the hold buffers but no fillers, taps or decaps. The
 `abt_fault` run started before the repair after clock tree synthesis moved
 into `syn/pnr_cts_repair.tcl`, so it used the flow's own repair and no hold
-margin, unlike the committed configuration. Not laid out yet: the rest of
-`abt_dsc` (`abt_dsc_meta` is 51,826 cells and sized by package constants,
-and `abt_dsc_fetch`, `abt_dsc_faults`, `abt_dsc_prefetch` and the unit's own
-queue and lookup have no flat-port top), and `abt_fe`, `abt_tag`, `abt_miss`,
-`abt_data`, `abt_fpfifo`, `abt_filter`, `abt_decode`, `abt_addr`, `abt_cube`
-and `abt_lod`, whose RTL changed in this release and which need sub-module
-tops or reduced sizes first.
+margin, unlike the committed configuration. The last seven rows were laid out
+on the RTL of this release. `abt_miss_route` did not reach placement in one
+attempt, because its 1,641 pins need more die perimeter than the shared 40%
+utilization gives. Not laid out yet: the rest of `abt_dsc` (`abt_dsc_meta` is
+51,826 cells and sized by package constants, and `abt_dsc_fetch`,
+`abt_dsc_faults`, `abt_dsc_prefetch` and the unit's own queue and lookup have
+no flat-port top), the parts of `abt_miss`, `abt_lod`, `abt_filter` and
+`abt_addr` outside the laid-out sub-modules, and the whole of `abt_fe`,
+`abt_tag`, `abt_data`, `abt_fpfifo`, `abt_decode` and `abt_cube`, which need
+sub-module tops or reduced sizes first (`syn/README.rst` lists each).
 
 ## Gate-level simulation
 
@@ -219,7 +229,7 @@ tops or reduced sizes first.
 models and our own models of the four RAM macros. Every flop starts at X,
 reset is held for 8 cycles, and the check is that each control output is known
 and at its reset value in the first cycle after reset. It passes on the
-synthesized and the routed netlists of the five laid-out tops, and the
+synthesized and the routed netlists of the first five laid-out tops, and the
 micro-TLB's own bench (7 of its 8 tests, the eighth pokes a register the
 netlist does not keep) passes on both of its netlists. The whole-block test
 (three warps of RGBA8 bilinear with misses against the reference model,
@@ -230,8 +240,8 @@ whole-block netlist of the current RTL exists.
 
 This is not release 1.0. The whole block has not been synthesized and timed on
 the current RTL, no whole-block netlist has been simulated, and ten units and
-most of the descriptor cache have no layout yet. No data corruption or hang is
-known.
+most of the descriptor cache are laid out only in part or not at all. No data
+corruption or hang is known.
 
 ## Known issues
 
@@ -241,7 +251,7 @@ so CI runs them without failing on them. No test is listed there now.
 
 - The whole block has not been synthesized on the current RTL, so whether it meets 3,125 ps is not known, and no whole-block netlist exists for `make gatesim`'s reset check and bilinear test. A hierarchical run takes over three hours and needs the machine to itself, and the RTL changes that it should time (the registered line update, the data store's fill bypass and the stall enable copies) landed too late in this release for one. The last run, on older RTL, missed by 229.8 ps on the line update path that is now registered.
 - The unit rows of the synthesis table come from different RTL versions (see its last column), so they are not one set of figures yet.
-- Layouts exist for five tops only (see Layout). The ten units changed in this release and most of the descriptor cache have none.
+- Layouts exist for twelve tops (see Layout). Six units changed in this release have none, four are covered only by some of their sub-modules, and most of the descriptor cache has none. `abt_miss_route` did not reach placement for lack of pin positions.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The 16x anisotropic trilinear case takes 1,305 cycles from detection to its last result after one error and 1,572 after two (`top:test_ecc_rate:test_anisotropic_recovery`), against the architecture's estimate of about 811. The specification leaves this case outside the 600-cycle target. Every pass of that test splits into four sub-passes, because the four lanes, 16 texels apart, read the same data banks ({y[1:0], x[2]}) of four different lines. A data-bank mapping that spreads such lanes while any 4x4 window still reads in one cycle was not attempted.
 - The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
