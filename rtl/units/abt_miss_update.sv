@@ -27,7 +27,6 @@ module abt_miss_update
     input  logic [SLOT_W-1:0] refetch_slot,
     output logic              refetch_held,
 
-
     // Line interface, one registered copy per tag bank
     output logic        [TAG_BANKS-1:0]                  update_valid,
     output logic        [TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
