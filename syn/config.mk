@@ -50,11 +50,31 @@ ifeq ($(SYNTH_TOP),abt_miss_route)
 export DIE_AREA = 0 0 60 60
 export CORE_AREA = 2 2 58 58
 else
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(LAYOUT_UTILIZATION_$(SYNTH_TOP)),40)
 endif
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.5
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(LAYOUT_HALO_$(SYNTH_TOP)),2 2)
+
+# Tops made mostly of RAM macros
+# The first attempt at abt_fpfifo failed detailed placement (DPL-0036). Its 52
+# register files have every pin on one long edge, and with 2 um halos the macro
+# placer set them 4 um apart. The rows were cut away between them, so the
+# macros formed three blocks of 10 to 22, each 70 um or more across, with no
+# usable placement site inside. Repair then put 68 buffers on macro pin nets
+# inside one of them, 46 to 58 um from the nearest row that can take a buffer,
+# while the detailed placer looks only 27 um away (500 sites, 100 rows). A 4 um
+# halo keeps 8 um between macros, with 4 um of rows in the middle next to the
+# pins. At 40% utilization the larger halos would take 84% of the core, so
+# these tops get 25% and the halos take about half of it.
+LAYOUT_HALO_abt_fpfifo = 4 4
+LAYOUT_UTILIZATION_abt_fpfifo = 25
+# The data store holds 48 of the same register files
+LAYOUT_HALO_abt_data_store = 4 4
+LAYOUT_UTILIZATION_abt_data_store = 25
+# The request RAM's 12 RAMs of 256 x 256 bits have their 523 pins on one edge
+# too. With 4 um halos they take about half of the core at 40%.
+LAYOUT_HALO_abt_fe_reqram = 4 4
 
 # Layout
 # Setup repair works through every failing endpoint, not the flow's default
