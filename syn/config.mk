@@ -65,7 +65,8 @@ export MACRO_PLACE_HALO = $(or $(LAYOUT_HALO_$(SYNTH_TOP)),2 2)
 # inside one of them, 46 to 58 um from the nearest row that can take a buffer,
 # while the detailed placer looks only 27 um away (500 sites, 100 rows). A 4 um
 # halo keeps 8 um between macros, with 4 um of rows in the middle next to the
-# pins. At 40% utilization the larger halos would take 84% of the core, so
+# pins. The halo is a soft blockage, which keeps the global placer out and
+# leaves those rows to the buffers of repair. At 40% utilization the larger halos would take 84% of the core, so
 # these tops get 25% and the halos take about half of it.
 LAYOUT_HALO_abt_fpfifo = 4 4
 LAYOUT_UTILIZATION_abt_fpfifo = 25
