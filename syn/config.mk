@@ -46,9 +46,28 @@ export GDS_ALLOW_EMPTY = fake.*
 # at least 79 um of width and height together, while 40% utilization gives
 # this small module a die of about 22 um a side. Its die is set by its pins
 # instead, at 60 um a side, which leaves a third of the pin places free.
-ifeq ($(SYNTH_TOP),abt_miss_route)
-export DIE_AREA = 0 0 60 60
-export CORE_AREA = 2 2 58 58
+LAYOUT_DIE_abt_miss_route = 0 0 60 60
+LAYOUT_CORE_abt_miss_route = 2 2 58 58
+# The same rule sets the dies of three more tops with wide ports. The read and
+# check stages of the data store have 3,725 pins and need 179 um of width and
+# height together, the pass sequencer 2,368 pins and 114 um, and the head check
+# 1,508 pins and 72 um, where 40% would give them about 66, 102 and 45 um.
+LAYOUT_DIE_abt_data_check = 0 0 135 135
+LAYOUT_CORE_abt_data_check = 2 2 133 133
+LAYOUT_DIE_abt_addr_seq = 0 0 90 90
+LAYOUT_CORE_abt_addr_seq = 2 2 88 88
+LAYOUT_DIE_abt_data_head = 0 0 60 60
+LAYOUT_CORE_abt_data_head = 2 2 58 58
+# The line state updates and the layer select would get dies under 10 um a
+# side at 40%, so they get 20 um, about the size of the smallest layout so far
+# (abt_dsc_prefetch).
+LAYOUT_DIE_abt_miss_update = 0 0 20 20
+LAYOUT_CORE_abt_miss_update = 2 2 18 18
+LAYOUT_DIE_abt_cube_layer = 0 0 20 20
+LAYOUT_CORE_abt_cube_layer = 2 2 18 18
+ifneq ($(LAYOUT_DIE_$(SYNTH_TOP)),)
+export DIE_AREA = $(LAYOUT_DIE_$(SYNTH_TOP))
+export CORE_AREA = $(LAYOUT_CORE_$(SYNTH_TOP))
 else
 export CORE_UTILIZATION = $(or $(LAYOUT_UTILIZATION_$(SYNTH_TOP)),40)
 endif
