@@ -46,15 +46,55 @@ export GDS_ALLOW_EMPTY = fake.*
 # at least 79 um of width and height together, while 40% utilization gives
 # this small module a die of about 22 um a side. Its die is set by its pins
 # instead, at 60 um a side, which leaves a third of the pin places free.
-ifeq ($(SYNTH_TOP),abt_miss_route)
-export DIE_AREA = 0 0 60 60
-export CORE_AREA = 2 2 58 58
+LAYOUT_DIE_abt_miss_route = 0 0 60 60
+LAYOUT_CORE_abt_miss_route = 2 2 58 58
+# The same rule sets the dies of three more tops with wide ports. The read and
+# check stages of the data store have 3,725 pins and need 179 um of width and
+# height together, the pass sequencer 2,368 pins and 114 um, and the head check
+# 1,508 pins and 72 um, where 40% would give them about 66, 102 and 45 um.
+LAYOUT_DIE_abt_data_check = 0 0 135 135
+LAYOUT_CORE_abt_data_check = 2 2 133 133
+LAYOUT_DIE_abt_addr_seq = 0 0 90 90
+LAYOUT_CORE_abt_addr_seq = 2 2 88 88
+LAYOUT_DIE_abt_data_head = 0 0 60 60
+LAYOUT_CORE_abt_data_head = 2 2 58 58
+# The line state updates and the layer select would get dies under 10 um a
+# side at 40%, so they get 20 um, about the size of the smallest layout so far
+# (abt_dsc_prefetch).
+LAYOUT_DIE_abt_miss_update = 0 0 20 20
+LAYOUT_CORE_abt_miss_update = 2 2 18 18
+LAYOUT_DIE_abt_cube_layer = 0 0 20 20
+LAYOUT_CORE_abt_cube_layer = 2 2 18 18
+ifneq ($(LAYOUT_DIE_$(SYNTH_TOP)),)
+export DIE_AREA = $(LAYOUT_DIE_$(SYNTH_TOP))
+export CORE_AREA = $(LAYOUT_CORE_$(SYNTH_TOP))
 else
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(LAYOUT_UTILIZATION_$(SYNTH_TOP)),40)
 endif
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.5
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(LAYOUT_HALO_$(SYNTH_TOP)),2 2)
+
+# Tops made mostly of RAM macros
+# The first attempt at abt_fpfifo failed detailed placement (DPL-0036). Its 52
+# register files have every pin on one long edge, and with 2 um halos the macro
+# placer set them 4 um apart. The rows were cut away between them, so the
+# macros formed three blocks of 10 to 22, each 70 um or more across, with no
+# usable placement site inside. Repair then put 68 buffers on macro pin nets
+# inside one of them, 46 to 58 um from the nearest row that can take a buffer,
+# while the detailed placer looks only 27 um away (500 sites, 100 rows). A 4 um
+# halo keeps 8 um between macros, with 4 um of rows in the middle next to the
+# pins. The halo is a soft blockage, which keeps the global placer out and
+# leaves those rows to the buffers of repair. At 40% utilization the larger halos would take 84% of the core, so
+# these tops get 25% and the halos take about half of it.
+LAYOUT_HALO_abt_fpfifo = 4 4
+LAYOUT_UTILIZATION_abt_fpfifo = 25
+# The data store holds 48 of the same register files
+LAYOUT_HALO_abt_data_store = 4 4
+LAYOUT_UTILIZATION_abt_data_store = 25
+# The request RAM's 12 RAMs of 256 x 256 bits have their 523 pins on one edge
+# too. With 4 um halos they take about half of the core at 40%.
+LAYOUT_HALO_abt_fe_reqram = 4 4
 
 # Layout
 # Setup repair works through every failing endpoint, not the flow's default
