@@ -85,8 +85,9 @@ export MACRO_PLACE_HALO = $(or $(LAYOUT_HALO_$(SYNTH_TOP)),2 2)
 # while the detailed placer looks only 27 um away (500 sites, 100 rows). A 4 um
 # halo keeps 8 um between macros, with 4 um of rows in the middle next to the
 # pins. The halo is a soft blockage, which keeps the global placer out and
-# leaves those rows to the buffers of repair. At 40% utilization the larger halos would take 84% of the core, so
-# these tops get 25% and the halos take about half of it.
+# leaves those rows to the buffers of repair. At 40% utilization the larger
+# halos would take 84% of the core, so these tops get 25% and the halos take
+# about half of it.
 LAYOUT_HALO_abt_fpfifo = 4 4
 LAYOUT_UTILIZATION_abt_fpfifo = 25
 # The data store holds 48 of the same register files
