@@ -267,6 +267,24 @@ refetch's line is held by the entry at the FIFO head, so a victim choice cannot
 touch it. The clear point waits until the register is empty, and reset empties
 it.
 
+A completing burst always takes the output register in the cycle of its last
+data write. The refetch's PENDING and an entry close each wait in a held
+register of their own and go out in the next cycle without a completing burst,
+PENDING first. We used to keep the refetch's AR back until its PENDING had
+gone out, but when beats of different IDs interleave a burst can end on every
+clock, and behind such a run the AR left more than 100 cycles after the
+request. Now the refetch entry hands its PENDING over in the cycle it finds the
+slot free and goes straight on to the address lookup and the AR, whatever the
+update traffic. PENDING still reaches the tag stage ahead of the refetch's own
+READY or ERROR. The refetch's first R beat completes no burst, so the held
+PENDING goes out in that cycle at the latest, and a close of the refetch is
+not taken while the PENDING waits. The first beat can therefore be written into
+the data store a cycle before its PENDING reaches the output register. Nothing
+reads the slot then, because after its rewind the data store reads no entry
+until the watch ends. A closed fill releases its slot only as its ERROR leaves
+the held register, so a refetch that waits for the slot marks it PENDING after
+that ERROR and never before it.
+
 The clear point takes every line back at once, so it must not come while any
 fill or refetch can still write a slot. It used to wait for no line to be
 PENDING with good state parity, but one flipped state bit on a line whose fill
@@ -327,11 +345,11 @@ has ended, which needs nothing more, then uses the recorded address or
 translates again through the same walk path. An entry that ends in CLOSE is
 taken by the close engine, whose bus close queue has a place for every
 candidate and shares turns with the round-robin pick, so every record leaves.
-The engine waits only for the update register, which a completing burst holds
-for a cycle, and for the fault manager, whose acceptance of miss table records
-depends on the other record sources and never on the tag stage. Once the last
-entry has ended, the flag rises two or three cycles later and the clear point
-follows.
+The engine waits only for the update register, which a completing burst or a
+held PENDING takes ahead of it for a cycle at a time, and for the fault
+manager, whose acceptance of miss table records depends on the other record
+sources and never on the tag stage. Once the last entry has ended, the flag
+rises two or three cycles later and the clear point follows.
 
 The fill channel carries 64 bytes per clock. With 256 cycles of memory latency
 that needs about 128 lines in flight, which is why the miss table has 128 fill

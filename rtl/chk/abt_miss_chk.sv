@@ -56,7 +56,13 @@ module abt_miss_chk
     input logic                                                  direct_meta,
     input logic                                                  burst_update,
     input logic                                                  held_valid,
-    input logic        [            SLOT_W-1:0]                  held_slot
+    input logic                                                  pending_held,
+    input logic        [            SLOT_W-1:0]                  pending_slot,
+    input logic                                                  close_held,
+    input logic        [            SLOT_W-1:0]                  close_slot,
+    input logic                                                  refetch_update_want,
+    input logic                                                  refetch_update_taken,
+    input logic                                                  refetch_ar_want
 );
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned REQUESTERS = 256;
@@ -68,12 +74,14 @@ module abt_miss_chk
   logic                   xlate_req_fire;
   logic                   alloc_fire;
   logic [        IDS-1:0] burst_open_q;
-  logic [            8:0] beats_left_q         [IDS];
+  logic [            8:0] beats_left_q           [IDS];
   logic [ REQUESTERS-1:0] asked_q;
   logic [CACHE_LINES-1:0] busy_q;
   logic                   line_id;
   logic                   refetch_open_q;
   logic [     SLOT_W-1:0] refetch_taken_slot_q;
+  logic                   refetch_marked_q;
+  logic                   refetch_pending_sent_q;
 
   assign ar_fire = arvalid && arready;
   assign r_fire = rvalid && rready;
@@ -123,6 +131,24 @@ module abt_miss_chk
   always_ff @(posedge clk) begin
     if (refetch_valid && refetch_ready) begin
       refetch_taken_slot_q <= refetch_slot;
+    end
+  end
+
+  // The refetch's PENDING, taken and then chosen for the output register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refetch_marked_q <= 1'b0;
+      refetch_pending_sent_q <= 1'b0;
+    end else if (refetch_valid && refetch_ready) begin
+      refetch_marked_q <= 1'b0;
+      refetch_pending_sent_q <= 1'b0;
+    end else begin
+      if (refetch_update_taken) begin
+        refetch_marked_q <= 1'b1;
+      end
+      if (update_valid && (update_state == LINE_PENDING)) begin
+        refetch_pending_sent_q <= 1'b1;
+      end
     end
   end
 
@@ -217,8 +243,10 @@ module abt_miss_chk
   a_ready_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       (alloc_ready && !alloc_valid) |=> alloc_ready);
+  // The refetch's first beat can be written in the cycle its held PENDING goes out
   a_fill_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> busy_q[fill_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> (busy_q[fill_slot] || (refetch_marked_q && fill_slot == refetch_taken_slot_q)));
   a_update_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       (update_valid && (update_state != LINE_PENDING))
@@ -262,12 +290,38 @@ module abt_miss_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !direct_valid |-> !(direct_go || direct_park || direct_meta));
 
-  // A held close or refetch update waits unchanged while a burst's update goes out
-  a_held_kept :
+  // A held PENDING waits unchanged only behind a burst's update, a held close also behind it
+  a_pending_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (held_valid && burst_update) |=> (held_valid && $stable(
-      held_slot
+      (pending_held && burst_update) |=> (pending_held && $stable(
+      pending_slot
   )));
+  a_pending_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pending_held && !burst_update) |-> (update_valid && (update_state == LINE_PENDING)
+                                           && (update_slot == pending_slot)));
+  a_close_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (close_held && (burst_update || pending_held)) |=> (close_held && $stable(
+      close_slot
+  )));
+
+  // Refetch order: the PENDING is taken as soon as it is wanted, the AR is loaded in the first
+  // cycle the AR register can take it, and no READY or ERROR for the slot follows the PENDING's
+  // taking before the PENDING itself has gone out
+  a_pending_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) refetch_update_want |-> refetch_update_taken);
+  a_refetch_ar_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (refetch_ar_want && (!arvalid || arready)) |=> (arvalid && (arid == ARID_REFETCH)));
+  a_pending_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (refetch_marked_q && update_valid && (update_slot == refetch_taken_slot_q)
+       && (update_state != LINE_PENDING))
+      |-> refetch_pending_sent_q);
+  a_pending_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (refetch_marked_q && refetch_ready) |-> refetch_pending_sent_q);
 
   // Idle flag for the clear point: up only with nothing allocated, no slot owned, no line
   // burst open and nothing to send to the tag stage, and up again a cycle after the last
@@ -353,6 +407,12 @@ bind abt_miss abt_miss_chk u_chk (
     .direct_park(direct_park),
     .direct_meta(direct_meta),
     .burst_update(update_from_r),
-    .held_valid(u_update.held_valid_q),
-    .held_slot(u_update.held_slot_q)
+    .held_valid(held_update),
+    .pending_held(u_update.pending_valid_q),
+    .pending_slot(u_update.pending_slot_q),
+    .close_held(u_update.close_valid_q),
+    .close_slot(u_update.close_slot_q),
+    .refetch_update_want(refetch_update_want),
+    .refetch_update_taken(update_from_refetch),
+    .refetch_ar_want(refetch_ar_want)
 );

@@ -137,7 +137,8 @@ module abt_miss
   logic                                update_from_r;
   logic                                update_from_close;
   logic                                update_from_refetch;
-  logic                                held_pending;
+  logic                                close_release;
+  logic         [          SLOT_W-1:0] close_release_slot;
   logic                                held_update;
 
   // Nothing allocated, for the tag stage's clear point
@@ -323,7 +324,7 @@ module abt_miss
       .record(record),
       .record_slot(record_slot),
       .record_pa(record_pa),
-      .refetch_want(refetch_ar_want && !held_pending),
+      .refetch_want(refetch_ar_want),
       .refetch_go(refetch_ar_go),
       .refetch_pa(refetch_pa),
       .client_valid(client.ar_valid),
@@ -340,9 +341,10 @@ module abt_miss
       .m_axi_arburst(m_axi_arburst)
   );
 
-  // Slot table; a fill records its address as its AR is loaded
-  assign slot_release = (update_from_r && r_fill) || (update_from_close && !close_is_refetch);
-  assign slot_release_slot = update_from_r ? r_slot : close_update_slot;
+  // Slot table; a fill records its address as its AR is loaded, and a closed fill releases its
+  // slot as the ERROR leaves
+  assign slot_release = (update_from_r && r_fill) || close_release;
+  assign slot_release_slot = update_from_r ? r_slot : close_release_slot;
 
   abt_miss_slots u_slots (
       .clk(clk),
@@ -406,9 +408,9 @@ module abt_miss
       .client_last(client.r_last)
   );
 
-  // Line state updates. The refetch's AR waits until its PENDING update has gone out, so that
-  // the refetched line can never become READY ahead of it. Every update passes the same output
-  // register, so the tag stage sees them in this order a cycle later.
+  // Line state updates. The refetch's AR does not wait for its PENDING to go out. The PENDING
+  // leaves at the latest with the refetch's first R beat, a cycle without a completed burst, so
+  // it still reaches the tag stage ahead of the refetch's READY or ERROR.
 
   assign update_from_r = r_done;
 
@@ -423,10 +425,12 @@ module abt_miss
       .close_slot(close_update_slot),
       .close_xlate(close_update_xlate),
       .close_data_error(close_update_data_error),
+      .close_fill(!close_is_refetch),
+      .close_release(close_release),
+      .close_release_slot(close_release_slot),
       .refetch_want(refetch_update_want),
       .refetch_taken(update_from_refetch),
       .refetch_slot(refetch_slot),
-      .refetch_held(held_pending),
       .held_valid(held_update),
       .update_valid(line.update_valid),
       .update_index(line.update_index),
@@ -604,7 +608,7 @@ module abt_miss
       .word_slot(close_is_refetch ? refetch_slot : word_fields.slot),
       .word_va(close_is_refetch ? refetch_va : word_fields.line_va),
       .update_valid(close_update_valid),
-      .update_ready(!update_from_r),
+      .update_ready(update_from_close),
       .update_slot(close_update_slot),
       .update_xlate(close_update_xlate),
       .update_data_error(close_update_data_error),

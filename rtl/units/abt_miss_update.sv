@@ -1,8 +1,8 @@
 // Line state updates of the miss table. A completed burst is chosen from the beat register in the
-// cycle of its last data write. An entry close or a refetch start is registered first and waits
-// while a burst completes; it is taken only in a cycle without one, when the register is sure to
-// empty. The chosen update then leaves through an output register with one copy per tag bank,
-// so that no net from the selection reaches the line-state flops of the tag stage.
+// cycle of its last data write. The refetch's PENDING and an entry close are each registered
+// first and go out in a cycle without a completed burst, PENDING ahead of the close. The chosen
+// update then leaves through an output register with one copy per tag bank, so that no net from
+// the selection reaches the line-state flops of the tag stage.
 module abt_miss_update
   import abt_pkg::*;
 (
@@ -20,12 +20,16 @@ module abt_miss_update
     input  logic [SLOT_W-1:0] close_slot,
     input  logic              close_xlate,
     input  logic              close_data_error,
+    input  logic              close_fill,
+
+    // A fill's close has left, so its slot is free
+    output logic              close_release,
+    output logic [SLOT_W-1:0] close_release_slot,
 
     // Refetch start
     input  logic              refetch_want,
     output logic              refetch_taken,
     input  logic [SLOT_W-1:0] refetch_slot,
-    output logic              refetch_held,
 
     // A close or refetch update is registered and not yet sent
     output logic held_valid,
@@ -37,41 +41,63 @@ module abt_miss_update
     output logic        [TAG_BANKS-1:0]                  update_xlate,
     output logic        [TAG_BANKS-1:0]                  update_data_error
 );
-  logic                     held_valid_q;
-  logic        [SLOT_W-1:0] held_slot_q;
-  line_state_e              held_state_q;
-  logic                     held_xlate_q;
-  logic                     held_data_error_q;
+  logic              pending_valid_q;
+  logic [SLOT_W-1:0] pending_slot_q;
+  logic              close_valid_q;
+  logic [SLOT_W-1:0] close_slot_q;
+  logic              close_xlate_q;
+  logic              close_data_error_q;
+  logic              close_fill_q;
+  logic              pending_send;
+  logic              close_send;
 
-  assign close_taken   = close_valid && !burst_done;
-  assign refetch_taken = refetch_want && !burst_done && !close_valid;
+  // Send order: burst, PENDING, close
+  assign pending_send = pending_valid_q && !burst_done;
+  assign close_send = close_valid_q && !burst_done && !pending_valid_q;
+
+  // The refetch's PENDING is taken at once, so the refetch's AR never waits on other updates.
+  // Its register is always empty by then, because the refetch cannot end before its PENDING has
+  // left: its first R beat is a cycle without a completed burst, and its close is not taken
+  // while the PENDING waits.
+  assign refetch_taken = refetch_want && !pending_valid_q;
+  assign close_taken = close_valid && !burst_done && !pending_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_valid_q <= 1'b0;
-      held_slot_q <= '0;
-      held_state_q <= LINE_INVALID;
-      held_xlate_q <= 1'b0;
-      held_data_error_q <= 1'b0;
-    end else if (close_taken) begin
-      held_valid_q <= 1'b1;
-      held_slot_q <= close_slot;
-      held_state_q <= LINE_ERROR;
-      held_xlate_q <= close_xlate;
-      held_data_error_q <= close_data_error;
+      pending_valid_q <= 1'b0;
+      pending_slot_q  <= '0;
     end else if (refetch_taken) begin
-      held_valid_q <= 1'b1;
-      held_slot_q <= refetch_slot;
-      held_state_q <= LINE_PENDING;
-      held_xlate_q <= 1'b0;
-      held_data_error_q <= 1'b0;
-    end else if (!burst_done) begin
-      held_valid_q <= 1'b0;
+      pending_valid_q <= 1'b1;
+      pending_slot_q  <= refetch_slot;
+    end else if (pending_send) begin
+      pending_valid_q <= 1'b0;
     end
   end
 
-  assign refetch_held = held_valid_q && (held_state_q == LINE_PENDING);
-  assign held_valid   = held_valid_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+      close_slot_q <= '0;
+      close_xlate_q <= 1'b0;
+      close_data_error_q <= 1'b0;
+      close_fill_q <= 1'b0;
+    end else if (close_taken) begin
+      close_valid_q <= 1'b1;
+      close_slot_q <= close_slot;
+      close_xlate_q <= close_xlate;
+      close_data_error_q <= close_data_error;
+      close_fill_q <= close_fill;
+    end else if (close_send) begin
+      close_valid_q <= 1'b0;
+    end
+  end
+
+  // A fill's slot is released only as its ERROR leaves, so that a refetch waiting for the slot
+  // marks it PENDING after that ERROR and never before it.
+  assign close_release = close_send && close_fill_q;
+  assign close_release_slot = close_slot_q;
+
+  assign held_valid = pending_valid_q || close_valid_q;
 
   // Update chosen this cycle, before the output register
   logic                     next_valid;
@@ -80,11 +106,24 @@ module abt_miss_update
   logic                     next_xlate;
   logic                     next_data_error;
 
-  assign next_valid = burst_done || held_valid_q;
-  assign next_slot = burst_done ? burst_slot : held_slot_q;
-  assign next_state = burst_done ? (burst_error ? LINE_ERROR : LINE_READY) : held_state_q;
-  assign next_xlate = !burst_done && held_xlate_q;
-  assign next_data_error = !burst_done && held_data_error_q;
+  always_comb begin
+    next_valid = 1'b1;
+    next_slot = burst_slot;
+    next_state = burst_error ? LINE_ERROR : LINE_READY;
+    next_xlate = 1'b0;
+    next_data_error = 1'b0;
+    if (pending_send) begin
+      next_slot  = pending_slot_q;
+      next_state = LINE_PENDING;
+    end else if (close_send) begin
+      next_slot = close_slot_q;
+      next_state = LINE_ERROR;
+      next_xlate = close_xlate_q;
+      next_data_error = close_data_error_q;
+    end else if (!burst_done) begin
+      next_valid = 1'b0;
+    end
+  end
 
   // Output register per tag bank. A copy loads only for its own bank, so the copies differ
   // and synthesis keeps each one beside its bank.

@@ -79,6 +79,9 @@ class Bench:
         self.client_current = None
         self.client_beats = []
         self.client_open = set()
+        # Optional choice among the due bursts, in place of a random one
+        self.slave_pick = None
+        self.refetch_taken_log = []
         self.fault_ready_chance = 1.0
         self.store = {}
         self.expect = {}
@@ -152,7 +155,7 @@ class Bench:
 
     def _expect_fill(self, slot, line_va, refetch, va_bad=0):
         entry = {"va": line_va, "refetch": refetch, "pending_seen": not refetch, "ar_seen": False,
-                 "va_bad": va_bad}
+                 "va_bad": va_bad, "decided": False}
         if not refetch:
             self.recorded.pop(slot, None)
             self._decide(slot, entry)
@@ -160,6 +163,7 @@ class Bench:
 
     def _decide(self, slot, entry):
         """Address and outcome of a fill, or of a refetch once it has started."""
+        entry["decided"] = True
         if entry["refetch"] and slot in self.recorded:
             pa_line = self.recorded[slot]
         elif entry["va_bad"]:
@@ -226,7 +230,10 @@ class Bench:
             # AXI slave: any due burst may send its next beat
             dut.m_axi_arready.value = int(self.rng.random() < self.arready_chance)
             due = [b for b in self.bursts if b["due"] <= self.cycle]
-            beat = self.rng.choice(due) if due else None
+            if self.slave_pick and due:
+                beat = self.slave_pick(due)
+            else:
+                beat = self.rng.choice(due) if due else None
             dut.m_axi_rvalid.value = int(beat is not None)
             if beat:
                 index = beat["sent"]
@@ -256,6 +263,7 @@ class Bench:
                     self.alloc_stalls += 1
             if self.refetch_current is not None and int(dut.refetch_ready.value):
                 slot, line_va, va_bad = self.refetch_current
+                self.refetch_taken_log.append((self.cycle, slot))
                 self._expect_fill(slot, line_va, refetch=True, va_bad=va_bad)
                 self.refetch_current = None
             if self.client_current is not None and int(dut.client_ar_ready.value):
@@ -323,8 +331,14 @@ class Bench:
             pa_line = addr >> 7
             if length != 1 or addr & 127:
                 self.errors.append(f"line AR {arid:#x} at {addr:#x} length {length}")
+            # A refetch's AR may leave before its PENDING is seen. Its PENDING is taken by then, so
+            # any fill that owned the slot has ended and the recorded address is final.
+            if arid == ARID_REFETCH:
+                for s, e in self.in_flight():
+                    if e["refetch"] and not e["ar_seen"] and not e["decided"]:
+                        self._decide(s, e)
             owners = [(s, e) for s, e in self.in_flight()
-                      if e.get("pa") == pa_line and not e["ar_seen"] and e["pending_seen"]
+                      if e.get("pa") == pa_line and not e["ar_seen"] and e["decided"]
                       and e["refetch"] == (arid == ARID_REFETCH)]
             if not owners:
                 self.errors.append(f"AR {arid:#x} for PA line {pa_line:#x} that no line expects")
@@ -362,7 +376,8 @@ class Bench:
             if state != LINE_PENDING:
                 self.errors.append(f"refetch of slot {slot} ended as {state} before PENDING")
             entry["pending_seen"] = True
-            self._decide(slot, entry)
+            if not entry["decided"]:
+                self._decide(slot, entry)
             return
         final = (entry["final"] + (0,))[:3]
         if (state, xlate, data_error) != final:
@@ -604,6 +619,71 @@ async def refetch_waits_for_fill(dut):
     states = [u[2] for u in bench.updates]
     assert states == [LINE_READY, LINE_PENDING, LINE_READY], bench.updates
     assert [a[1] for a in bench.ar_log] == [0, ARID_REFETCH]
+    bench.check()
+
+
+@cocotb.test()
+async def refetch_under_updates(dut):
+    """A refetch taken while bursts complete on every cycle sends its AR as a quiet one does.
+
+    The slave first sends the first beat of 100 fills and then their last beats on consecutive
+    cycles, with the refetch's beats last. The refetch request comes during that run. Its AR
+    must follow the taking of the request by as many cycles as a refetch with no other traffic,
+    and its PENDING must still reach the update port before its READY.
+    """
+    bench = Bench(dut, seed=31)
+    await bench.start()
+    rng = random.Random(11)
+    lines = random_lines(bench, rng, 102)
+    quiet, target = lines[0], lines[1]
+    for slot, line_va in (quiet, target):
+        bench.allocate(slot, line_va)
+    await bench.settle()
+
+    # Refetch with no other traffic
+    bench.refetch(*quiet)
+    await bench.settle()
+    quiet_delay = next(a[0] for a in bench.ar_log if a[1] == ARID_REFETCH) - bench.refetch_taken_log[-1][0]
+
+    # First beats only, until every fill has sent one
+    bench.axi_latency = (5, 5)
+    phase = {"last": False}
+
+    def pick(due):
+        fills = [b for b in due if b["id"] < ARID_REFETCH]
+        if not phase["last"]:
+            firsts = [b for b in fills if b["sent"] == 0]
+            return firsts[0] if firsts else None
+        lasts = [b for b in fills if b["sent"] == 1]
+        return lasts[0] if lasts else due[0]
+
+    bench.slave_pick = pick
+    for slot, line_va in lines[2:]:
+        bench.allocate(slot, line_va)
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        started = [b for b in bench.bursts if b["id"] < ARID_REFETCH and b["sent"] == 1]
+        if len(started) == 100:
+            break
+    assert len(started) == 100, f"{len(started)} fills sent their first beat"
+
+    # Last beats on consecutive cycles, and the refetch taken during the run
+    phase["last"] = True
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    bench.refetch(*target)
+    await bench.settle()
+    taken = bench.refetch_taken_log[-1][0]
+    ar_cycle = [a[0] for a in bench.ar_log if a[1] == ARID_REFETCH][-1]
+    ready_cycles = {u[0] for u in bench.updates if u[2] == LINE_READY and u[1] != target[0]}
+    busy = all(cycle in ready_cycles for cycle in range(taken, ar_cycle + 1))
+    target_updates = [u for u in bench.updates if u[1] == target[0]][-2:]
+    dut._log.info(f"refetch taken at {taken}, AR at {ar_cycle}, quiet delay {quiet_delay};"
+                  f" updates of the slot {target_updates}")
+    assert busy, "a cycle between the request and the AR had no completed burst, the case did not arise"
+    assert ar_cycle - taken == quiet_delay, f"AR {ar_cycle - taken} cycles after the request, quiet {quiet_delay}"
+    assert [u[2] for u in target_updates] == [LINE_PENDING, LINE_READY], target_updates
+    assert bench.events[CNT_REFETCH] == 2
     bench.check()
 
 
