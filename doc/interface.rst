@@ -2000,24 +2000,43 @@ the refetch is translated again from the line's tag through the normal miss
 path.
 
 After the rewind the data store reads no entry until the refetch has visibly
-started, so that the rewound entry never checks the old row or the old state
-again. The wait ends in the first cycle in which one of these holds:
+started or has closed, so that the rewound entry never checks the old row or
+the old state again and never releases the line under a refetch that is still
+to come. The wait ends in the first cycle in which one of these holds:
 
 * the tag stage shows the refetched slot PENDING with good state parity, on a
   line of the head entry,
-* the tag stage shows that slot ERROR with the data flag and good state parity
-  (a refetch that closed without fetching),
 * the miss table's state update register holds READY or ERROR for that slot,
   and an earlier update in that register since the request was taken was the
-  refetch's PENDING for the slot.
+  refetch's PENDING for the slot,
+* the update register holds ERROR with the data flag for that slot, no
+  PENDING for the slot has passed since the request was taken, and the
+  refetch entry has been free (ready for a request) in an earlier cycle since
+  then.
 
-The third case is the refetch's own closing update, and it ends the wait even
-when the state parity went bad in the cycle the PENDING was written. An update
-for the slot before the refetch's PENDING does not end the wait, because a fill
-that still owns the slot when the refetch request is taken closes it first.
+The second case is the refetch's own closing update, and it ends the wait
+even when the state parity went bad in the cycle the PENDING was written. The
+third case is the close of a refetch whose own request word became
+uncorrectable before its PENDING, which closes the line with the data flag and
+sends no PENDING. It is taken from the update register, so a state parity that
+goes bad as that ERROR is written does not hold the head.
+
+An update for the slot before the refetch's PENDING does not end the wait,
+because a fill that still owns the slot when the refetch request is taken
+closes it first. That fill can close the slot with ERROR and the data flag as
+well, so the data store tells the two closes apart by the refetch entry's
+ready. The miss table must keep these two rules for this to work:
+
+* a refetch entry that closes without a PENDING is ready for a new request
+  in the cycle before its closing update reaches the update register at the
+  latest, and stays ready until it takes one,
+* a fill's update for the slot reaches the update register no later than the
+  first cycle in which the refetch entry that waits on it is ready.
+
 After the PENDING, no other update can reach the slot until the refetch
 closes, because the rewound entry holds the line and the refetch marks the
-slot only once no fill owns it.
+slot only once no fill owns it. No rule limits the number of cycles between
+the request and the PENDING, and the wait does not count them.
 
 Each head entry gets at most two refetches. The third detection on the same
 entry retires it with DATA_ERROR for its quad. The line stays as it is, so a

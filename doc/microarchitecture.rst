@@ -168,19 +168,32 @@ After a rewind, the check stage holds the head with the refetch watch
 (``abt_data_check``). The miss table takes the refetch request some cycles
 before it marks the slot PENDING, and until then the tag stage still shows the
 old state, which the rewound entry must not read again. The watch keeps the
-slot and normally ends when the tag stage shows it PENDING, or ERROR with the
-data flag, at good state parity. If the state parity flips in the cycle the
-PENDING is written, neither ever shows, and the refetch's READY later rewrites
-the state. So the watch also looks at the update register that the head check
-reads already, and ends on the refetch's own READY or ERROR for the slot. It
-takes that update only after it has seen the refetch's PENDING for the slot go
-through the same register. A refetch for a bad state is taken while a fill may
-still own the slot, and that fill's READY would otherwise let the rewound entry
+slot and normally ends when the tag stage shows it PENDING at good state
+parity. If the state parity flips in the cycle the PENDING is written, that
+never shows, and the refetch's READY later rewrites the state. So the watch
+also looks at the update register that the head check reads already, and ends
+on the refetch's own READY or ERROR for the slot. It takes that update only
+after it has seen the refetch's PENDING for the slot go through the same
+register. A refetch for a bad state is taken while a fill may still own the
+slot, and that fill's READY or ERROR would otherwise let the rewound entry
 through ahead of the refetch. Once the PENDING has gone out nothing else
 updates the slot: the rewound entry holds the line, and the refetch entry only
-marks a slot that no fill owns. The bound checker asserts that the watch is
-clear in the cycle after that closing update, and the ``data_head`` proof
-rebuilds the same wait from the ports.
+marks a slot that no fill owns.
+
+A refetch that loses its own request word before the PENDING sends none. It
+waits for any fill to let go of the slot and closes the line with ERROR and the
+data flag (``update_data_error``). The watch ends on that update too, but only
+once ``refetch_ready`` has been high in an earlier cycle of the watch. A fill
+can close the slot with the same ERROR and data flag while the refetch waits
+for it, and that close always reaches the update register while the refetch
+entry is still busy, or at the latest in its first free cycle. For the same
+reason the tag stage showing ERROR with the data flag does not end the watch.
+
+The bound checker follows the refetch from the ports and asserts that the
+watch is clear in the cycle after the refetch's closing update, and that it
+only ends after the refetch's PENDING or on its close. The ``data_head`` proof
+rebuilds the same wait from the ports and proves that the data store's watch
+matches it in every cycle.
 
 Decode (``abt_decode``) turns 16 texels per clock into exact channel values,
 including the sRGB table and BC1 to BC5. The filter (``abt_filter``) weights

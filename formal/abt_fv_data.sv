@@ -14,6 +14,7 @@ module abt_fv_data
     input logic        [ TAG_BANKS-1:0]                  update_valid,
     input logic        [ TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
     input line_state_e [ TAG_BANKS-1:0]                  update_state,
+    input logic        [ TAG_BANKS-1:0]                  update_data_error,
     input logic                                          refetch_ready,
     input logic                                          fill_valid,
     input logic        [    SLOT_W-1:0]                  fill_slot,
@@ -99,6 +100,7 @@ module abt_fv_data
     line.update_valid = update_valid;
     line.update_index = update_index;
     line.update_state = update_state;
+    line.update_data_error = update_data_error;
     line.refetch_ready = refetch_ready;
     line.fill_valid = fill_valid;
     line.fill_slot = fill_slot;
@@ -108,16 +110,18 @@ module abt_fv_data
     fault_out.ready = fault_ready;
   end
 
-  // A refetch waits from its request until the head shows the refetched slot
-  // PENDING, or ERROR with the data flag, or until the refetch's own READY or
-  // ERROR update, the first for the slot after its PENDING update. This copies
-  // the data store's own watch from its ports.
+  // A refetch waits from its request until the head shows the refetched slot PENDING, or
+  // until the refetch's own closing update. That is the first READY or ERROR for the slot after
+  // its PENDING update, or, with no PENDING, an ERROR with the data flag once the refetch entry
+  // has been free for a cycle. This copies the data store's own watch from its ports.
   logic              watch_valid;
   logic [SLOT_W-1:0] watch_slot;
   logic              watch_marked;
+  logic              watch_free;
   logic              watch_seen;
   logic              watch_pending;
   logic              watch_closed;
+  logic              watch_lost;
   logic              refetch_wait;
 
   always_comb begin
@@ -125,17 +129,18 @@ module abt_fv_data
     for (int index = 0; index < TAG_BANKS; index++) begin
       if (rd.rd_valid && rd.rd_entry.side.line_valid[index]
           && rd.rd_entry.side.line_slot[index] == watch_slot && !head_state_bad[index]
-          && (head_state[index] == LINE_PENDING
-              || (head_state[index] == LINE_ERROR && head_data_error[index]))) begin
+          && head_state[index] == LINE_PENDING) begin
         watch_seen = 1'b1;
       end
     end
     watch_pending = 1'b0;
     watch_closed = 1'b0;
+    watch_lost = 1'b0;
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
       if (update_valid[bank] && {TAG_BANK_W'(bank), update_index[bank]} == watch_slot) begin
         watch_pending = update_state[bank] == LINE_PENDING;
         watch_closed = update_state[bank] == LINE_READY || update_state[bank] == LINE_ERROR;
+        watch_lost = update_state[bank] == LINE_ERROR && update_data_error[bank];
       end
     end
   end
@@ -145,7 +150,8 @@ module abt_fv_data
       watch_valid <= 1'b0;
     end else if (line.refetch_valid && line.refetch_ready) begin
       watch_valid <= 1'b1;
-    end else if (watch_seen || (watch_marked && watch_closed)) begin
+    end else if (watch_seen || (watch_marked && watch_closed)
+                 || (!watch_marked && watch_free && watch_lost)) begin
       watch_valid <= 1'b0;
     end
   end
@@ -153,10 +159,17 @@ module abt_fv_data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_marked <= 1'b0;
+      watch_free   <= 1'b0;
     end else if (line.refetch_valid && line.refetch_ready) begin
       watch_marked <= 1'b0;
-    end else if (watch_valid && watch_pending) begin
-      watch_marked <= 1'b1;
+      watch_free   <= 1'b0;
+    end else begin
+      if (watch_valid && watch_pending) begin
+        watch_marked <= 1'b1;
+      end
+      if (watch_valid && line.refetch_ready) begin
+        watch_free <= 1'b1;
+      end
     end
   end
 
@@ -210,6 +223,7 @@ module abt_fv_data
       if (head_kept) begin
         assert (rd.rd_valid);
       end
+      assert (dut.watch_valid == watch_valid);
     end
   end
 
@@ -232,8 +246,22 @@ module abt_fv_data
       closed_by_update <= 1'b0;
     end else if (line.refetch_valid && line.refetch_ready) begin
       closed_by_update <= 1'b0;
-    end else if (watch_valid && watch_marked && watch_closed && !watch_seen) begin
+    end else if (watch_valid && !watch_seen
+                 && ((watch_marked && watch_closed) || (!watch_marked && watch_free && watch_lost))) begin
       closed_by_update <= 1'b1;
+    end
+  end
+
+  // Watch ended by the close of a refetch that lost its request word
+  logic closed_by_lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed_by_lost <= 1'b0;
+    end else if (line.refetch_valid && line.refetch_ready) begin
+      closed_by_lost <= 1'b0;
+    end else if (watch_valid && !watch_seen && !watch_marked && watch_free && watch_lost) begin
+      closed_by_lost <= 1'b1;
     end
   end
 
@@ -253,6 +281,7 @@ module abt_fv_data
              && update_index[0] == rd.rd_entry.side.line_slot[0][TAG_INDEX_W-1:0]
              && update_state[0] == LINE_READY && head_state[0] == LINE_PENDING);
       cover (rd.rd_advance && closed_by_update && !refetch_wait);
+      cover (rd.rd_advance && closed_by_lost && !refetch_wait);
     end
   end
 endmodule

@@ -29,6 +29,7 @@ module abt_data_chk
     input logic        [      TAG_BANKS-1:0]                  update_valid,
     input logic        [      TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
     input line_state_e [      TAG_BANKS-1:0]                  update_state,
+    input logic        [      TAG_BANKS-1:0]                  update_data_error,
     input logic                                               fill_valid,
     input logic        [         SLOT_W-1:0]                  fill_slot
 );
@@ -70,31 +71,43 @@ module abt_data_chk
   a_rewound_read :
   assert property (@(posedge clk) disable iff (!rst_n) reread_wait_q < WAIT_W'(WATCHDOG));
 
-  // The watch ends at the latest on the refetch's own closing update. That is the first READY
-  // or ERROR update for the slot after its PENDING, which we follow from the ports.
+  // The watch ends at the latest on the refetch's own closing update, and only once the
+  // refetch has started or closed. We follow the refetch from the ports: its PENDING is the
+  // only PENDING update for the slot, and its close is the first READY or ERROR after that.
+  // Without a PENDING, its close is an ERROR with the data flag once the entry has been free.
   logic                  watched_q;
   logic                  marked_q;
+  logic                  free_q;
   logic [    SLOT_W-1:0] watched_slot_q;
   logic [TAG_BANK_W-1:0] watched_bank;
   logic                  slot_update;
+  logic                  started;
   logic                  closing;
 
   assign watched_bank = watched_slot_q[SLOT_W-1-:TAG_BANK_W];
   assign slot_update = update_valid[watched_bank]
                        && update_index[watched_bank] == watched_slot_q[TAG_INDEX_W-1:0];
-  assign closing = watched_q && marked_q && slot_update
-                   && update_state[watched_bank] inside {LINE_READY, LINE_ERROR};
+  assign started = watched_q && slot_update && update_state[watched_bank] == LINE_PENDING;
+  assign closing = watched_q && slot_update
+                   && ((marked_q && update_state[watched_bank] inside {LINE_READY, LINE_ERROR})
+                       || (!marked_q && free_q && update_state[watched_bank] == LINE_ERROR
+                           && update_data_error[watched_bank]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watched_q <= 1'b0;
       marked_q  <= 1'b0;
+      free_q    <= 1'b0;
     end else if (refetch_valid && refetch_ready) begin
       watched_q <= 1'b1;
       marked_q  <= 1'b0;
+      free_q    <= 1'b0;
     end else begin
-      if (watched_q && slot_update && update_state[watched_bank] == LINE_PENDING) begin
+      if (started) begin
         marked_q <= 1'b1;
+      end
+      if (watched_q && refetch_ready) begin
+        free_q <= 1'b1;
       end
       if (closing) begin
         watched_q <= 1'b0;
@@ -110,6 +123,14 @@ module abt_data_chk
 
   a_watch_closed :
   assert property (@(posedge clk) disable iff (!rst_n) closing |=> !watch_valid);
+
+  // A fill's close of the slot before the PENDING never ends the watch
+  a_watch_own_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      watch_valid
+  ) |-> $past(
+      marked_q || closing
+  ));
 
   // Outputs hold while stalled
   a_pass_stable :
@@ -204,6 +225,7 @@ bind abt_data abt_data_chk u_chk (
     .update_valid(line.update_valid),
     .update_index(line.update_index),
     .update_state(line.update_state),
+    .update_data_error(line.update_data_error),
     .fill_valid(line.fill_valid),
     .fill_slot(line.fill_slot)
 );

@@ -109,6 +109,7 @@ interface abt_line_if
       input update_valid,
       input update_index,
       input update_state,
+      input update_data_error,
       output head_slot,
       input head_state,
       input head_state_bad,

@@ -2,8 +2,8 @@
 // bank rows, which are checked in the check stage. There the entry either retires, or, on a
 // double-bit error or a bad line state, rewinds the FIFO and refetches the failing line. The
 // head then stays blocked until the refetch is seen to mark the line PENDING, or until the
-// refetch closes the line. The third failure of one entry, or an unreadable payload, ends its
-// quad with an error.
+// refetch's own closing update goes by. The third failure of one entry, or an unreadable
+// payload, ends its quad with an error.
 module abt_data_check
   import abt_pkg::*;
   import abt_data_pkg::*;
@@ -25,12 +25,12 @@ module abt_data_check
     input logic        [TAG_BANKS-1:0][SLOT_W-1:0] head_slot,
     input line_state_e [TAG_BANKS-1:0]             head_state,
     input logic        [TAG_BANKS-1:0]             head_state_bad,
-    input logic        [TAG_BANKS-1:0]             head_data_error,
 
     // Line state updates in flight, one per tag bank
     input logic        [TAG_BANKS-1:0]                  update_valid,
     input logic        [TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
     input line_state_e [TAG_BANKS-1:0]                  update_state,
+    input logic        [TAG_BANKS-1:0]                  update_data_error,
 
     // Check stage
     output logic                                     check_valid,
@@ -84,11 +84,13 @@ module abt_data_check
   logic                                   watch_valid_q;
   logic  [    SLOT_W-1:0]                 watch_slot_q;
   logic                                   watch_marked_q;
+  logic                                   watch_free_q;
   logic                                   watch_seen;
   logic  [TAG_BANK_W-1:0]                 watch_bank;
   logic                                   watch_update;
   logic                                   watch_pending;
   logic                                   watch_closed;
+  logic                                   watch_lost;
 
   // Read stage: the RAM output holds while this stage waits
   assign read_move = read_valid_q && (!check_valid_q || check_retire);
@@ -214,24 +216,25 @@ module abt_data_check
   end
 
   // Refetch request. The miss table marks the slot PENDING some clocks after it
-  // takes the request, so the head stays blocked until we have seen that mark, or
-  // the data flag of a refetch that could not go out. Otherwise the rewound entry
-  // could check the old row or the old ERROR state again.
+  // takes the request, so the head stays blocked until we have seen that mark or the
+  // refetch's own closing update. Otherwise the rewound entry could check the old row
+  // or the old state again, or release the line under a refetch that has not started.
   always_comb begin
     watch_seen = 1'b0;
     for (int index = 0; index < TAG_BANKS; index++) begin
-      if (rd_valid && head_line_valid[index] && head_slot[index] == watch_slot_q && !head_state_bad[index]
-          && (head_state[index] == LINE_PENDING
-              || (head_state[index] == LINE_ERROR && head_data_error[index]))) begin
+      if (rd_valid && head_line_valid[index] && head_slot[index] == watch_slot_q
+          && !head_state_bad[index] && head_state[index] == LINE_PENDING) begin
         watch_seen = 1'b1;
       end
     end
   end
 
-  // The state can go bad just as PENDING lands, and the refetch's READY then rewrites it, so
-  // the watch also ends on the refetch's own READY or ERROR in the update register. Only an
-  // update after the refetch's PENDING counts, because a fill that still owned the slot when
-  // the request was taken closes it first.
+  // Updates for the watched slot. Only the refetch sends PENDING, and after it nothing but the
+  // refetch's own READY or ERROR reaches the slot. Before it, a fill that still owns the slot
+  // can close it with any state, the data flag included, so an ERROR with the data flag counts
+  // as the close of a refetch that lost its request word only once the refetch entry has been
+  // free for a cycle. The miss table frees the entry before that close reaches the update
+  // register, and sends a fill's close for the slot no later than the entry's first free cycle.
   assign watch_bank = watch_slot_q[SLOT_W-1-:TAG_BANK_W];
   assign watch_update = update_valid[watch_bank]
                         && update_index[watch_bank] == watch_slot_q[TAG_INDEX_W-1:0];
@@ -239,12 +242,16 @@ module abt_data_check
   assign watch_closed = watch_marked_q && watch_update
                         && (update_state[watch_bank] == LINE_READY
                             || update_state[watch_bank] == LINE_ERROR);
+  assign watch_lost = !watch_marked_q && watch_free_q && watch_update
+                      && update_state[watch_bank] == LINE_ERROR
+                      && update_data_error[watch_bank];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refetch_valid_q <= 1'b0;
       watch_valid_q   <= 1'b0;
       watch_marked_q  <= 1'b0;
+      watch_free_q    <= 1'b0;
     end else begin
       if (check_rewind) begin
         refetch_valid_q <= 1'b1;
@@ -253,13 +260,18 @@ module abt_data_check
       end
       if (refetch_valid_q && refetch_ready) begin
         watch_valid_q <= 1'b1;
-      end else if (watch_seen || watch_closed) begin
+      end else if (watch_seen || watch_closed || watch_lost) begin
         watch_valid_q <= 1'b0;
       end
       if (refetch_valid_q && refetch_ready) begin
         watch_marked_q <= 1'b0;
       end else if (watch_valid_q && watch_pending) begin
         watch_marked_q <= 1'b1;
+      end
+      if (refetch_valid_q && refetch_ready) begin
+        watch_free_q <= 1'b0;
+      end else if (watch_valid_q && refetch_ready) begin
+        watch_free_q <= 1'b1;
       end
     end
   end

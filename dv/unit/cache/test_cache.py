@@ -1241,3 +1241,99 @@ async def fifo_payload_error_faulted_line_bad_tag(dut):
     assert not bench.miss.refetches
     assert len(bench.faults) == 1, bench.faults
     assert bench.faults[0]["kind"] == ct.FAULT_DATA and bench.faults[0]["address"] == 0
+
+
+def update_in_register(dut, slot, state):
+    update = dut.u_miss.u_update
+    bank, index = slot >> 6, slot & 63
+    valid = (int(update.update_valid.value) >> bank) & 1
+    got_index = (int(update.update_index.value) >> (6 * bank)) & 63
+    got_state = (int(update.update_state.value) >> (2 * bank)) & 3
+    data_error = (int(update.update_data_error.value) >> bank) & 1
+    return valid and got_index == index and got_state == state, data_error
+
+
+async def refetch_waits_for_fill(dut, bench, line_va, bank):
+    """A fill is held at the memory, its line's state parity goes bad, and the check's refetch
+    waits for the fill to let go of the slot."""
+    bench.memory.hold = True
+    bench.add_quad([[{bank: line_va}]])
+    await bench.run(cycles=60)
+    assert len(bench.miss.allocs) == 1 and bench.memory.bursts
+    slot = bench.slot_of(line_va)
+    bench.flip_state_parity(slot)
+    refetch = dut.u_miss.u_refetch
+    for _ in range(200):
+        await bench.run(cycles=1)
+        if int(refetch.state_q.value) == 1:
+            return slot
+    raise AssertionError("the refetch never waited for the fill")
+
+
+@cocotb.test()
+async def miss_table_refetch_lost_state_flip(dut):
+    """The waiting refetch loses its own word, so it closes the line with ERROR and the data flag
+    and sends no PENDING. The state parity goes bad in the cycle that ERROR reaches the tag stage.
+    The close in the update register must still end the wait, and the head check then finds the
+    bad state and refetches the line once more, which reads it back good."""
+    bench = await start(dut, 75, real_miss=True)
+    line_va = 0x2468ACE
+    slot = await refetch_waits_for_fill(dut, bench, line_va, 2)
+    refetch = dut.u_miss.u_refetch
+    refetch.word_q.value = int(refetch.word_q.value) ^ 0x41
+    await bench.run(cycles=20)
+    bench.memory.hold = False
+    closes = 0
+    for _ in range(2000):
+        await bench.run(cycles=1)
+        seen, data_error = update_in_register(dut, slot, ct.LINE_ERROR)
+        if seen and data_error:
+            closes += 1
+            await bench.run(cycles=1)
+            bench.flip_state_parity(slot)
+            break
+    else:
+        raise AssertionError("the lost refetch never closed its line")
+    await bench.run()
+    finish(bench)
+    assert closes == 1
+    assert bench.passes[-1]["info"]["status"] == ct.STATUS_OK
+    assert bench.errors[ct.CNT_STATE_PARITY] == 2 and bench.errors[ct.CNT_META_ERROR] == 1
+    assert bench.errors[ct.CNT_REFETCH] == 1 and len(bench.miss.refetches) == 2
+    assert not bench.faults
+
+
+@cocotb.test()
+async def miss_table_refetch_waits_past_fill_data_error(dut):
+    """As the wait past a fill, but the fill loses its entry and closes the slot with ERROR and
+    the data flag while the refetch still waits. That close must not end the wait, so the rewound
+    entry is read only after the refetch's own PENDING, and the refetch's data makes the quad
+    good."""
+    bench = await start(dut, 76, real_miss=True)
+    line_va = 0x1357A13
+    slot = await refetch_waits_for_fill(dut, bench, line_va, 3)
+    entry = next(burst["id"] for burst in bench.memory.bursts if burst["va"] == line_va)
+    handle = dut.u_miss.entry_ref_q[entry]
+    handle.value = int(handle.value) ^ 0x3
+    first_issue = len(bench.issues)
+    bench.memory.hold = False
+    fill_close = None
+    pending = None
+    for _ in range(2000):
+        await bench.run(cycles=1)
+        seen, data_error = update_in_register(dut, slot, ct.LINE_ERROR)
+        if fill_close is None and seen and data_error:
+            fill_close = bench.cycle
+        if pending is None and pending_in_update_register(dut, slot):
+            pending = bench.cycle
+        if bench.done():
+            break
+    await bench.run()
+    finish(bench)
+    assert fill_close is not None, "the fill never closed its slot with the data flag"
+    assert pending is not None and pending > fill_close, (fill_close, pending)
+    early = [cycle for cycle in bench.issues[first_issue:] if cycle <= pending]
+    assert not early, "the rewound entry was read at %s, before the refetch's PENDING at %d" % (early, pending)
+    assert bench.passes[-1]["info"]["status"] == ct.STATUS_OK
+    assert bench.errors[ct.CNT_STATE_PARITY] == 1 and bench.errors[ct.CNT_REFETCH] == 1
+    assert not bench.faults
