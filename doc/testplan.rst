@@ -174,6 +174,9 @@ the last act of a test is counted.
    * - ``test_clear_point``
      - ``invalidate``, ``inject`` (data-store and state errors),
        ``resource/locked_set``, ``resource/fills_128``
+   * - ``test_refetch_timing``
+     - ``inject`` (data-store, state and miss entry errors), ``counter``,
+       ``resource/fills_128``
    * - ``test_cover``
      - every ``sample`` bin in one sweep, ``inject/xlate_permission``,
        ``inject/tlb_parity``, ``counter/tlb_parity``, ``counter/req_dbe``,
@@ -505,6 +508,68 @@ name (``state_q`` of the tag bank), and the flip is made in that cycle.
        the clear.
 
 A hang fails by the testbench's watchdog.
+
+Refetch timing and two faults in one refetch
+============================================
+
+``test_refetch_timing`` measures when the refetch AR leaves behind a run of
+line fills that close on consecutive cycles, and puts a second fault on the
+line of a refetch. Detection is not visible at the ports, so the timing test
+takes the first cycle in which the DATA_DBE counter flop reads 1 (read
+through its hierarchy name). That count is made by the head check that found
+the error, so it can never come before the detection, and a late count only
+makes the check looser. The refetch AR handshake is watched on the port at
+falling edges, as is the counter.
+
+The specification puts the refetch AR in the cycle after detection. We allow
+two more cycles, one because the request leaves the data store from a
+register and one because the AR port is driven from a register, so the
+handshake must come at most two cycles after the cycle in which DATA_DBE first
+reads 1.
+
+The second fault is placed through the refetch entry's request word
+(``word_q`` of ``u_refetch`` in the miss table), a fill entry's slot reference
+(``entry_ref_q`` of the miss table) or a tag line's state parity. Both cases
+lie outside the single-fault model. Even so the block must not hang, every
+quad must return either the model's data or the error result that the
+specification gives for the line, and the error counters must follow the
+error handling table.
+
+.. list-table:: Refetch timing and double fault tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected outcome
+   * - ``test_refetch_ar_after_detection``
+     - The traffic of ``test_refetch_watch_ends_on_close`` without the state
+       flip. D's double-bit error is found while the last beats of the 112
+       fills behind it arrive. The refetch AR must be taken at most two cycles
+       after DATA_DBE first reads 1 and go to D's recorded PA. D's quads must
+       return the model's data, DATA_DBE and REFETCH must read 1 and every
+       other counter 0.
+   * - ``test_refetch_word_lost_state_flip_on_close``
+     - One quad reads resident line D, which has a double-bit error in every
+       word. Once the refetch AR is taken, two bits of the refetch entry's
+       word are flipped, so the entry closes D with ERROR and the data flag,
+       and D's state parity is flipped in the cycle in which the tag stage
+       shows that close. The quad returns the model's data after a second
+       refetch (DATA_DBE 1, STATE_PARITY 1, REFETCH 2, META_ERROR 1, two
+       refetch ARs), or DATA_ERROR with a FAULT_DATA record naming D
+       (DATA_DBE 1, REFETCH 1, META_ERROR 1, one refetch AR).
+   * - ``test_state_refetch_behind_bus_error_fill``
+     - A quad waits at the FIFO head on a new line whose fill is held and
+       will end in SLVERR. The line's state parity is flipped, the head check
+       must count STATE_PARITY while the fill is held, and then the fill is
+       let go. The refetch waits for the fill and reads good memory, so the
+       quad returns the model's data (BUS_ERROR is accepted). BUS_ERROR,
+       STATE_PARITY and REFETCH read 1, the fill's LINE_BUS record is the
+       only one, and the one refetch AR comes after the fill.
+   * - ``test_state_refetch_behind_lost_fill_entry``
+     - The same with the fill entry's slot reference made uncorrectable
+       before its beats, so the fill closes the line with the data flag. The
+       quad returns the model's data (DATA_ERROR with a FAULT_DATA record is
+       accepted), and META_ERROR, STATE_PARITY and REFETCH read 1.
 
 ECC recovery
 ============

@@ -369,6 +369,21 @@ def flip_count(dut, bank, line, bits):
     flip(tag_bank(dut, bank).count_code_q[line], bits, "count_error")
 
 
+def refetch_entry(dut):
+    """The reserved miss entry of the refetch (u_refetch of the miss table)."""
+    return dut.u_miss.u_refetch
+
+
+def flip_refetch_word(dut, bits):
+    """Flips bits of the refetch entry's own request word (its slot and line VA, word_q)."""
+    flip(refetch_entry(dut).word_q, bits, "miss_entry_error")
+
+
+def flip_fill_entry(dut, entry, bits):
+    """Flips bits of the slot reference of fill entry number entry (its ARID), which its R beats use."""
+    flip(dut.u_miss.entry_ref_q[entry], bits, "miss_entry_error")
+
+
 class RateInjector:
     """Corrupts data-store words of lines at a fixed rate per 64-bit word read.
 

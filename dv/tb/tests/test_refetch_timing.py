@@ -1,0 +1,381 @@
+"""Refetch AR timing behind a run of completed fills, and two faults on the line of one refetch."""
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from model.texture import RGBA8, Descriptor, Sampler
+from model.tmu import BUS_ERROR, DATA_ERROR, FAULT_DATA, FAULT_LINE_BUS, OK, Record
+from test_clear_point import LINE_FILL_IDS, WALK_LATENCY, counter_mismatches, settled, spread_tiles, zero_counters
+from tmu_env.env import start_env
+from tmu_env.inject import (
+    ALL_WORDS,
+    CNT_DATA_DBE,
+    CNT_META_ERROR,
+    CNT_REFETCH,
+    CNT_STATE_PARITY,
+    REFETCH_ID,
+    DataStore,
+    Line,
+    count_snapshot,
+    flip_fill_entry,
+    flip_refetch_word,
+    flip_state_parity,
+    handle_int,
+    line_state,
+    refetch_entry,
+    texel_quad,
+)
+from tmu_env.memory import RESP_SLVERR
+from tmu_env.mmu import PAGE_64K
+from tmu_env.preload import error_counter_flop
+from tmu_env.registers import CNT_BUS_ERROR
+from tmu_env.stimulus import warp
+from tmu_env.tiles import set_of, tile_quad, tile_va
+from tmu_env.timing import BurstGate
+
+INV_TEXEL_CACHE = 1
+INV_TLB = 4
+# The refetch AR must be taken in the cycle after detection. Two register stages are allowed on
+# top: the request leaves the data store from a register, and the AR port is driven from one.
+REFETCH_AR_BOUND = 2
+# a refetch that stays outstanding long enough for its entry's word to be hit while it waits
+REFETCH_LATENCY = 120
+# cycles the refetch of a bad state is left waiting for the line's own fill
+FILL_HOLD = 40
+TWO_BITS = [4, 5]
+
+
+class PortWatch:
+    """Refetch AR handshakes and the first nonzero value of chosen error counters.
+
+    Both are sampled at falling edges, so a handshake seen in cycle n is taken at the edge that
+    ends cycle n, and a count seen in cycle n was written at the edge that starts it.
+    """
+
+    def __init__(self, env, counters):
+        self.env = env
+        self.refetch_ars = []
+        self.first = dict.fromkeys(counters)
+        self.listeners = []
+        self.running = True
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.env.dut
+        flops = {index: error_counter_flop(dut, index) for index in self.first}
+        while self.running:
+            await FallingEdge(dut.clk)
+            now = self.env.clock.now
+            if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1 and handle_int(dut.m_axi_arid) == REFETCH_ID:
+                self.refetch_ars.append((now, handle_int(dut.m_axi_araddr)))
+            for index, flop in flops.items():
+                if self.first[index] is None and handle_int(flop):
+                    self.first[index] = now
+            for listener in self.listeners:
+                listener(now)
+
+
+async def verdict(env, want_counters, want_records=None):
+    """Results, counters and fault records, gathered so that one failure does not hide the rest."""
+    problems = []
+    try:
+        env.check()
+    except AssertionError as error:
+        problems.append(str(error).splitlines()[0])
+    wrong = await counter_mismatches(env, want_counters)
+    if wrong:
+        problems.append(f"ERR_COUNT n: (read, expected) {wrong}")
+    records = await env.drain_faults()
+    try:
+        env.compare_records(records, want_records)
+    except AssertionError as error:
+        problems.append(str(error).splitlines()[0])
+    return problems
+
+
+def allow_status(env, line_va, status, record_type=None):
+    """Lets a quad on line_va return status in place of the model's result, with its record."""
+
+    def predictor(beat, result, expected):
+        if line_va not in (expected.lines or []):
+            return None
+        record = None
+        if record_type is not None:
+            record = Record(record_type, status, beat.beat, beat.warp_id, line_va, beat.desc_index)
+        return type(expected)(status, 0, record)
+
+    env.scoreboard.alternates.append(predictor)
+
+
+def statuses(beats):
+    return [getattr(getattr(beat, "result", None), "status", None) for beat in beats]
+
+
+async def resident_line(env, gate, idle, warp_id, quad):
+    """Fills the line of quad and returns it with the tag line it took."""
+    gate.shut = True
+    env.send_warp(warp(warp_id, [quad]))
+    keys = await settled(env, idle, lambda: len(gate.held) == 1)
+    assert len(keys) == 1, f"the quad holds tag lines {keys}"
+    gate.shut = False
+    gate.release_all(env.clock.now + 1)
+    await env.wait_done(20000)
+    env.check()
+    return Line(env, warp(warp_id, [quad])[0]), keys[0]
+
+
+# Refetch AR behind a run of READY updates
+
+@cocotb.test()
+async def test_refetch_ar_after_detection(dut):
+    """A double-bit error found while 112 fills close on consecutive cycles: the refetch AR follows at once.
+
+    The traffic is that of the refetch watch test of the clear point tests, without the state
+    flip. Line D is resident with a double-bit error in every word, and 128 new lines are
+    allocated with their fills held, 16 ahead of D's quads in the footprint FIFO and 112 behind.
+    The L2 model sends every first beat and then the last beats on 128 consecutive cycles in FIFO
+    order. Detection is taken as the cycle in which DATA_DBE first reads 1, which can never come
+    before the head check that found the error. The refetch AR must be taken at most
+    REFETCH_AR_BOUND cycles after it, D's quads must return the model's data, DATA_DBE and
+    REFETCH must read 1 and every other counter 0.
+    """
+    desc = Descriptor(fmt=RGBA8, width=1024, height=512)
+    small = Descriptor(fmt=RGBA8, width=64, height=64)
+    env = await start_env(dut, [desc, small], [Sampler()], seed=91, page=PAGE_64K, latency=20, jitter=0,
+                          interleave=True, walk_latency=WALK_LATENCY, walk_jitter=0, watchdog_cycles=3000)
+    gate = BurstGate(env.memory)
+    memory = env.memory
+    await env.invalidate(INV_TEXEL_CACHE | INV_TLB)
+    idle = count_snapshot(dut)
+
+    target = dict(texel_quad(small, 21, 13), desc=1)
+    line, _ = await resident_line(env, gate, idle, 63, target)
+    index, columns = (line.va - small.base) // 128, small.width // 8
+    tiles = spread_tiles(desc, (index % columns % 2, index // columns % 2, set_of(line.va)), LINE_FILL_IDS, 9)
+    pas = [env.mmu.translate(tile_va(desc, tile)) for tile in tiles]
+    quads = [tile_quad(desc, tile) for tile in tiles]
+    ahead = 16
+
+    await zero_counters(env)
+    assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "line D is not in the data store"
+    gate.shut = True
+    warps = [warp(number, quads[8 * number : 8 * number + 8]) for number in range(ahead // 8)]
+    d_warp = warp(62, [target] * 8)
+    warps.append(d_warp)
+    warps += [warp(number, quads[8 * number : 8 * number + 8]) for number in range(ahead // 8, LINE_FILL_IDS // 8)]
+    for beats in warps:
+        env.send_warp(beats)
+    await settled(env, idle, lambda: len(gate.held) >= LINE_FILL_IDS, settle=30)
+    held = sorted(burst.addr for burst in gate.held)
+    assert held == sorted(pas), f"{len(held)} fills held, expected the {LINE_FILL_IDS} new lines"
+
+    # first beats, then the last beats in FIFO order
+    order = {pa: number for number, pa in enumerate(pas)}
+
+    def run_order(eligible):
+        def rank(burst):
+            if burst.arid < REFETCH_ID and burst.addr in order:
+                return (burst.sent, order[burst.addr])
+            return (2, 0)
+
+        return min(eligible, key=rank)
+
+    memory.pick = run_order
+    start = len(memory.completed)
+    watch = PortWatch(env, [CNT_DATA_DBE])
+    gate.shut = False
+    gate.release_all(env.clock.now + 1)
+    await env.wait_done(20000)
+    memory.pick = None
+    watch.running = False
+
+    lasts = sorted(cycle for cycle, arid, addr, _ in memory.completed[start:] if arid < REFETCH_ID and addr in order)
+    detected = watch.first[CNT_DATA_DBE]
+    ars = watch.refetch_ars
+    between = [cycle for cycle in lasts if detected is not None and ars and detected <= cycle <= ars[0][0]]
+    dut._log.info(f"last beats {lasts[0]} to {lasts[-1]}, DATA_DBE first read 1 in cycle {detected}, refetch AR"
+                  f" {[(cycle, hex(addr)) for cycle, addr in ars]}, {len(between)} fills closed in between")
+    assert len(lasts) == LINE_FILL_IDS and lasts[-1] - lasts[0] == LINE_FILL_IDS - 1, (
+        f"the last beats of the {len(lasts)} fills did not come on consecutive cycles: {lasts[:4]} ... {lasts[-4:]}"
+    )
+    assert detected is not None and detected < lasts[-1], (
+        f"DATA_DBE first read 1 in cycle {detected}, not before the last beat at {lasts[-1]}"
+    )
+
+    problems = await verdict(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, [])
+    d_status = statuses(d_warp)
+    if d_status != [OK] * 8:
+        problems.append(f"D's quads returned {d_status}")
+    if [addr for _, addr in ars] != [line.pa]:
+        problems.append(f"refetch AR {[(cycle, hex(addr)) for cycle, addr in ars]}, expected one to PA {line.pa:#x}")
+    elif ars[0][0] - detected > REFETCH_AR_BOUND:
+        problems.append(f"refetch AR taken {ars[0][0] - detected} cycles after DATA_DBE first read 1"
+                        f" (cycle {ars[0][0]} against {detected}), at most {REFETCH_AR_BOUND} allowed")
+    print(f"METRIC refetch_ar_after_detection={ars[0][0] - detected if ars and detected is not None else 'none'}")
+    assert not problems, " | ".join(problems)
+    await env.finish()
+
+
+# Two faults on the line of one refetch
+
+async def small_env(dut, seed):
+    desc = Descriptor(fmt=RGBA8, width=64, height=64)
+    env = await start_env(dut, [desc], [Sampler()], seed=seed, latency=20, jitter=0, interleave=False,
+                          walk_latency=WALK_LATENCY, walk_jitter=0, watchdog_cycles=3000)
+    gate = BurstGate(env.memory)
+    await env.invalidate(INV_TEXEL_CACHE | INV_TLB)
+    return env, desc, gate, count_snapshot(dut)
+
+
+@cocotb.test()
+async def test_refetch_word_lost_state_flip_on_close(dut):
+    """The refetch entry loses its word, and the state of its line is flipped as the ERROR lands.
+
+    Line D is resident with a double-bit error in every word, and one quad reads it. Once the
+    refetch AR has been taken, two bits of the refetch entry's word are flipped, so the entry
+    drops the beats and closes D with ERROR and the data flag. In the cycle in which the tag
+    stage shows that close, D's state parity is flipped. The block must not hang. The quad
+    either returns the model's data after a second refetch for the bad state (DATA_DBE 1,
+    STATE_PARITY 1, REFETCH 2, META_ERROR 1), or DATA_ERROR with a FAULT_DATA record naming D
+    (DATA_DBE 1, REFETCH 1, META_ERROR 1).
+    """
+    env, desc, gate, idle = await small_env(dut, 92)
+    quad = texel_quad(desc, 21, 13)
+    line, d_key = await resident_line(env, gate, idle, 1, quad)
+    await zero_counters(env)
+    assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "line D is not in the data store"
+    env.memory.latency = REFETCH_LATENCY
+    allow_status(env, line.va, DATA_ERROR, FAULT_DATA)
+
+    watch = PortWatch(env, [CNT_DATA_DBE])
+    ready = line_state(dut, *d_key)
+    states = [ready]
+    events = {}
+
+    def on_cycle(now):
+        state = line_state(dut, *d_key)
+        if state != states[-1]:
+            states.append(state)
+            # the first change after the word is lost that leaves the refetch's PENDING
+            if "word" in events and "flip" not in events and len(states) >= 3 and states[-2] == states[1]:
+                flip_state_parity(dut, *d_key)
+                events["flip"] = (now, state)
+        if watch.refetch_ars and "word" not in events:
+            events["word"] = (now, handle_int(refetch_entry(dut).state_q))
+            flip_refetch_word(dut, TWO_BITS)
+
+    watch.listeners.append(on_cycle)
+    beats = warp(2, [quad])
+    env.send_warp(beats)
+    await env.wait_done(20000)
+    watch.running = False
+    dut._log.info(f"D at tag line {d_key} was {ready}; DATA_DBE first read 1 in cycle {watch.first[CNT_DATA_DBE]};"
+                  f" refetch AR {[(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]}; states {states};"
+                  f" word hit (cycle, entry state) {events.get('word')}, state flipped (cycle, state) {events.get('flip')};"
+                  f" quad {statuses(beats)[0]}")
+
+    problems = []
+    if "word" not in events:
+        problems.append("no refetch AR, so the refetch entry's word was never hit")
+    if "flip" not in events:
+        problems.append(f"D's state never left PENDING after the word was hit, states {states}")
+    if statuses(beats)[0] == OK:
+        want, refetches = {CNT_DATA_DBE: 1, CNT_STATE_PARITY: 1, CNT_REFETCH: 2, CNT_META_ERROR: 1}, 2
+    else:
+        want, refetches = {CNT_DATA_DBE: 1, CNT_REFETCH: 1, CNT_META_ERROR: 1}, 1
+    problems += await verdict(env, want)
+    if [addr for _, addr in watch.refetch_ars] != [line.pa] * refetches:
+        problems.append(f"refetch AR {[(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]},"
+                        f" expected {refetches} to PA {line.pa:#x}")
+    assert not problems, " | ".join(problems)
+    await env.finish()
+
+
+async def state_refetch_behind_failing_fill(dut, seed, cause):
+    """A PENDING line's state parity is flipped at the FIFO head, then its own fill fails.
+
+    cause is "bus" (the fill ends in SLVERR) or "entry" (the fill entry's slot reference is made
+    uncorrectable before its beats). The head check finds the bad state and its refetch waits
+    for the fill, which closes the line with ERROR while the refetch waits. The L2 model answers
+    the refetch with OKAY. Returns the problems found.
+    """
+    env, desc, gate, idle = await small_env(dut, seed)
+    await zero_counters(env)
+    quad = texel_quad(desc, 37, 22)
+    beats = warp(3, [quad])
+    line = Line(env, beats[0])
+    if cause == "bus":
+        env.memory.add_error(line.pa, 128, RESP_SLVERR)
+        allow_status(env, line.va, BUS_ERROR)
+    else:
+        allow_status(env, line.va, DATA_ERROR, FAULT_DATA)
+
+    watch = PortWatch(env, [CNT_STATE_PARITY])
+    gate.shut = True
+    env.send_warp(beats)
+    keys = await settled(env, idle, lambda: len(gate.held) == 1)
+    fill = gate.find(line.pa)
+    assert len(keys) == 1 and fill is not None, f"the quad holds tag lines {keys}, held fills {gate.held}"
+    # the L2 model chose SLVERR as it took the fill's AR, the refetch reads good memory
+    env.memory.clear_errors()
+    pending = line_state(dut, *keys[0])
+    flip_state_parity(dut, *keys[0])
+    flipped = env.clock.now
+    for _ in range(400):
+        await ClockCycles(dut.clk, 1)
+        if watch.first[CNT_STATE_PARITY] is not None:
+            break
+    await ClockCycles(dut.clk, FILL_HOLD)
+    early = list(watch.refetch_ars)
+    if cause == "entry":
+        flip_fill_entry(dut, fill.arid, TWO_BITS)
+    gate.shut = False
+    gate.release(fill, env.clock.now + 1)
+    released = env.clock.now
+    await env.wait_done(20000)
+    watch.running = False
+    dut._log.info(f"{cause}: line at tag line {keys[0]} in state {pending}, fill ARID {fill.arid:#x}; state flipped"
+                  f" in cycle {flipped}, STATE_PARITY first read 1 in cycle {watch.first[CNT_STATE_PARITY]}, fill let go"
+                  f" at {released}; refetch AR {[(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]};"
+                  f" quad {statuses(beats)[0]}")
+
+    problems = []
+    if watch.first[CNT_STATE_PARITY] is None or watch.first[CNT_STATE_PARITY] > released:
+        problems.append(f"the bad state was not found while the fill was held (STATE_PARITY first read 1 in"
+                        f" cycle {watch.first[CNT_STATE_PARITY]}, fill let go at {released})")
+    if early:
+        problems.append(f"refetch AR {early} while the line's own fill was still outstanding")
+    if cause == "bus":
+        want = {CNT_BUS_ERROR: 1, CNT_STATE_PARITY: 1, CNT_REFETCH: 1}
+        records = [Record(FAULT_LINE_BUS, BUS_ERROR, 0, 0, line.va, 0)]
+    else:
+        want = {CNT_META_ERROR: 1, CNT_STATE_PARITY: 1, CNT_REFETCH: 1}
+        records = None
+    problems += await verdict(env, want, records)
+    if [addr for _, addr in watch.refetch_ars] != [line.pa]:
+        problems.append(f"refetch AR {[(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]},"
+                        f" expected one to PA {line.pa:#x}")
+    if not problems:
+        await env.finish()
+    return problems
+
+
+@cocotb.test()
+async def test_state_refetch_behind_bus_error_fill(dut):
+    """A bad state found on a PENDING line whose fill then ends in SLVERR: no hang, one refetch, exact counters.
+
+    The quad returns the model's data after the refetch (or BUS_ERROR). BUS_ERROR, STATE_PARITY
+    and REFETCH read 1, every other counter 0, and the fill's LINE_BUS record is the only one.
+    """
+    problems = await state_refetch_behind_failing_fill(dut, 93, "bus")
+    assert not problems, " | ".join(problems)
+
+
+@cocotb.test()
+async def test_state_refetch_behind_lost_fill_entry(dut):
+    """A bad state found on a PENDING line whose fill entry then becomes uncorrectable: no hang, one refetch.
+
+    The quad returns the model's data after the refetch (or DATA_ERROR with a FAULT_DATA record
+    naming the line). META_ERROR, STATE_PARITY and REFETCH read 1 and every other counter 0.
+    """
+    problems = await state_refetch_behind_failing_fill(dut, 94, "entry")
+    assert not problems, " | ".join(problems)
