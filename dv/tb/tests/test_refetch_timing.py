@@ -1,6 +1,6 @@
 """Refetch AR timing behind a run of completed fills, and two faults on the line of one refetch."""
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import FallingEdge
 
 from model.texture import RGBA8, Descriptor, Sampler
 from model.tmu import BUS_ERROR, DATA_ERROR, FAULT_DATA, FAULT_LINE_BUS, OK, Record
@@ -37,10 +37,18 @@ INV_TLB = 4
 # The refetch AR must be taken in the cycle after detection. Two register stages are allowed on
 # top: the request leaves the data store from a register, and the AR port is driven from one.
 REFETCH_AR_BOUND = 2
+FILL_LATENCY = 20
 # a refetch that stays outstanding long enough for its entry's word to be hit while it waits
 REFETCH_LATENCY = 120
-# cycles the refetch of a bad state is left waiting for the line's own fill
-FILL_HOLD = 40
+# state flips around the close of the refetch, 0 first as it times the others
+CLOSE_OFFSETS = (0, -3, -2, -1, 1, 2, 3, 5, 8)
+# second state flips around the close of a refetch that lost its word while it waited
+WAITING_OFFSETS = (None, -2, -1, 1, 2, 4, 0)
+# cycles for the head check and for the refetch entry to take the request
+WAIT_LIMIT = 200
+REQUEST_SETTLE = 8
+# fill releases after the state flip, across the head check and the refetch request
+RELEASE_OFFSETS = tuple(range(0, 16)) + (24, 40)
 TWO_BITS = [4, 5]
 
 
@@ -93,14 +101,15 @@ async def verdict(env, want_counters, want_records=None):
 
 
 def allow_status(env, line_va, status, record_type=None):
-    """Lets a quad on line_va return status in place of the model's result, with its record."""
+    """Lets a quad on the one line line_va (any line for None) return status in place of the model's result."""
 
     def predictor(beat, result, expected):
-        if line_va not in (expected.lines or []):
+        lines = expected.lines or []
+        if len(lines) != 1 or line_va not in (None, lines[0]):
             return None
         record = None
         if record_type is not None:
-            record = Record(record_type, status, beat.beat, beat.warp_id, line_va, beat.desc_index)
+            record = Record(record_type, status, beat.beat, beat.warp_id, lines[0], beat.desc_index)
         return type(expected)(status, 0, record)
 
     env.scoreboard.alternates.append(predictor)
@@ -219,73 +228,213 @@ async def test_refetch_ar_after_detection(dut):
 
 async def small_env(dut, seed):
     desc = Descriptor(fmt=RGBA8, width=64, height=64)
-    env = await start_env(dut, [desc], [Sampler()], seed=seed, latency=20, jitter=0, interleave=False,
+    env = await start_env(dut, [desc], [Sampler()], seed=seed, latency=FILL_LATENCY, jitter=0, interleave=False,
                           walk_latency=WALK_LATENCY, walk_jitter=0, watchdog_cycles=3000)
     gate = BurstGate(env.memory)
     await env.invalidate(INV_TEXEL_CACHE | INV_TLB)
-    return env, desc, gate, count_snapshot(dut)
+    return env, desc, gate
+
+
+def round_quad(desc, number):
+    """A quad on a line of its own for each round."""
+    return texel_quad(desc, 8 * (number % 8) + 3, 4 * (number // 8) + 1)
+
+
+def refetch_list(watch):
+    return [(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]
+
+
+async def end_round(env, note, problems):
+    """Clears the texel cache, so that a line left with a bad state meets no later round."""
+    await env.invalidate(INV_TEXEL_CACHE)
+    await zero_counters(env)
+    env.scoreboard.records.clear()
+    return [f"{note}: {problem}" for problem in problems]
 
 
 @cocotb.test()
 async def test_refetch_word_lost_state_flip_on_close(dut):
-    """The refetch entry loses its word, and the state of its line is flipped as the ERROR lands.
+    """The refetch entry loses its word, and the state of its line is flipped around the ERROR it lands.
 
-    Line D is resident with a double-bit error in every word, and one quad reads it. Once the
-    refetch AR has been taken, two bits of the refetch entry's word are flipped, so the entry
-    drops the beats and closes D with ERROR and the data flag. In the cycle in which the tag
-    stage shows that close, D's state parity is flipped. The block must not hang. The quad
-    either returns the model's data after a second refetch for the bad state (DATA_DBE 1,
-    STATE_PARITY 1, REFETCH 2, META_ERROR 1), or DATA_ERROR with a FAULT_DATA record naming D
-    (DATA_DBE 1, REFETCH 1, META_ERROR 1).
+    Each round reads a fresh resident line D, which has a double-bit error in every word, with
+    one quad. Once the refetch AR has been taken, two bits of the refetch entry's word are
+    flipped, so the entry drops the beats and closes D with ERROR and the data flag. D's state
+    parity is flipped at an offset from the cycle in which the tag stage first shows that close
+    (offset 0, which runs first and gives the cycle for the earlier offsets). The block must not
+    hang. The quad either returns the model's data after a second refetch for the bad state
+    (DATA_DBE 1, STATE_PARITY 1, REFETCH 2, META_ERROR 1), or DATA_ERROR with a FAULT_DATA record
+    naming D (DATA_DBE 1, REFETCH 1, META_ERROR 1).
     """
-    env, desc, gate, idle = await small_env(dut, 92)
-    quad = texel_quad(desc, 21, 13)
-    line, d_key = await resident_line(env, gate, idle, 1, quad)
+    env, desc, gate = await small_env(dut, 92)
     await zero_counters(env)
-    assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "line D is not in the data store"
-    env.memory.latency = REFETCH_LATENCY
-    allow_status(env, line.va, DATA_ERROR, FAULT_DATA)
+    allow_status(env, None, DATA_ERROR, FAULT_DATA)
+    gap = None
+    problems = []
+    for number, offset in enumerate(CLOSE_OFFSETS):
+        quad = round_quad(desc, number)
+        env.memory.latency = FILL_LATENCY
+        line, d_key = await resident_line(env, gate, count_snapshot(dut), 2 * number, quad)
+        await zero_counters(env)
+        assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "line D is not in the data store"
+        env.memory.latency = REFETCH_LATENCY
 
-    watch = PortWatch(env, [CNT_DATA_DBE])
-    ready = line_state(dut, *d_key)
-    states = [ready]
-    events = {}
+        watch = PortWatch(env, [CNT_DATA_DBE])
+        ready = line_state(dut, *d_key)
+        states = [ready]
+        events = {}
 
-    def on_cycle(now):
-        state = line_state(dut, *d_key)
-        if state != states[-1]:
-            states.append(state)
-            # the first change after the word is lost that leaves the refetch's PENDING
-            if "word" in events and "flip" not in events and len(states) >= 3 and states[-2] == states[1]:
+        def on_cycle(now, d_key=d_key, states=states, events=events, offset=offset, ready=ready):
+            state = line_state(dut, *d_key)
+            if state != states[-1]:
+                states.append(state)
+                # the first change after the word is lost that leaves the refetch's PENDING
+                if "word" in events and "close" not in events and len(states) >= 3 and states[-2] != ready:
+                    events["close"] = (now, state)
+            if watch.refetch_ars and "word" not in events:
+                events["word"] = (now, handle_int(refetch_entry(dut).state_q))
+                flip_refetch_word(dut, TWO_BITS)
+            if "flip" in events or "word" not in events:
+                return
+            if offset >= 0:
+                due = events["close"][0] + offset if "close" in events else None
+            else:
+                due = events["word"][0] + gap + offset
+            if due == now:
                 flip_state_parity(dut, *d_key)
                 events["flip"] = (now, state)
-        if watch.refetch_ars and "word" not in events:
-            events["word"] = (now, handle_int(refetch_entry(dut).state_q))
-            flip_refetch_word(dut, TWO_BITS)
 
-    watch.listeners.append(on_cycle)
-    beats = warp(2, [quad])
-    env.send_warp(beats)
-    await env.wait_done(20000)
-    watch.running = False
-    dut._log.info(f"D at tag line {d_key} was {ready}; DATA_DBE first read 1 in cycle {watch.first[CNT_DATA_DBE]};"
-                  f" refetch AR {[(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]}; states {states};"
-                  f" word hit (cycle, entry state) {events.get('word')}, state flipped (cycle, state) {events.get('flip')};"
-                  f" quad {statuses(beats)[0]}")
+        watch.listeners.append(on_cycle)
+        beats = warp(2 * number + 1, [quad])
+        env.send_warp(beats)
+        await env.wait_done(20000)
+        watch.running = False
+        status = statuses(beats)[0]
+        note = f"offset {offset}"
+        dut._log.info(f"{note}: D at tag line {d_key}, DATA_DBE first read 1 in cycle {watch.first[CNT_DATA_DBE]},"
+                      f" refetch AR {refetch_list(watch)}, states {states}, word hit (cycle, entry state)"
+                      f" {events.get('word')}, close {events.get('close')}, state flipped (cycle, state)"
+                      f" {events.get('flip')}, quad status {status}")
+        found = []
+        if "word" not in events:
+            found.append("no refetch AR, so the refetch entry's word was never hit")
+        if "close" not in events:
+            found.append(f"D's state never left PENDING after the word was hit, states {states}")
+        elif gap is None:
+            gap = events["close"][0] - events["word"][0]
+        if "flip" not in events:
+            found.append("the state flip was never made")
+        if status == OK:
+            want, refetches = {CNT_DATA_DBE: 1, CNT_STATE_PARITY: 1, CNT_REFETCH: 2, CNT_META_ERROR: 1}, 2
+        else:
+            want, refetches = {CNT_DATA_DBE: 1, CNT_REFETCH: 1, CNT_META_ERROR: 1}, 1
+        found += await verdict(env, want)
+        if [addr for _, addr in watch.refetch_ars] != [line.pa] * refetches:
+            found.append(f"refetch AR {refetch_list(watch)}, expected {refetches} to PA {line.pa:#x}")
+        problems += await end_round(env, note, found)
+    assert not problems, " | ".join(problems)
+    await env.finish()
 
+
+@cocotb.test()
+async def test_refetch_word_lost_before_pending_state_flip(dut):
+    """A waiting refetch loses its word, and the state of its line is flipped around the ERROR it lands.
+
+    Each round sends one quad on a new line L whose fill is held, and flips L's state parity, so
+    the head check counts STATE_PARITY and its refetch waits for the fill. Two bits of the
+    refetch entry's word are then flipped and the fill is let go with OKAY. The fill closes L
+    READY and the entry, which never marked L PENDING, closes it with ERROR and the data flag.
+    L's state parity is flipped again at an offset from the cycle in which the tag stage first
+    shows that close. A first round without the second flip times the close for the earlier
+    offsets and must return DATA_ERROR, and offset 0 runs last. The block must not hang. The
+    quad either returns the model's data after a refetch for the second bad state (STATE_PARITY
+    2, REFETCH 1, META_ERROR 1), or DATA_ERROR with a FAULT_DATA record naming L (STATE_PARITY
+    1, META_ERROR 1, no refetch AR).
+    """
+    env, desc, gate = await small_env(dut, 95)
+    await zero_counters(env)
+    allow_status(env, None, DATA_ERROR, FAULT_DATA)
+    gap = None
     problems = []
-    if "word" not in events:
-        problems.append("no refetch AR, so the refetch entry's word was never hit")
-    if "flip" not in events:
-        problems.append(f"D's state never left PENDING after the word was hit, states {states}")
-    if statuses(beats)[0] == OK:
-        want, refetches = {CNT_DATA_DBE: 1, CNT_STATE_PARITY: 1, CNT_REFETCH: 2, CNT_META_ERROR: 1}, 2
-    else:
-        want, refetches = {CNT_DATA_DBE: 1, CNT_REFETCH: 1, CNT_META_ERROR: 1}, 1
-    problems += await verdict(env, want)
-    if [addr for _, addr in watch.refetch_ars] != [line.pa] * refetches:
-        problems.append(f"refetch AR {[(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]},"
-                        f" expected {refetches} to PA {line.pa:#x}")
+    for number, offset in enumerate(WAITING_OFFSETS):
+        quad = round_quad(desc, number)
+        beats = warp(number, [quad])
+        line = Line(env, beats[0])
+        watch = PortWatch(env, [CNT_STATE_PARITY])
+        idle = count_snapshot(dut)
+        gate.shut = True
+        env.send_warp(beats)
+        keys = await settled(env, idle, lambda: len(gate.held) == 1)
+        fill = gate.find(line.pa)
+        assert len(keys) == 1 and fill is not None, f"the quad holds tag lines {keys}, held fills {gate.held}"
+        key = keys[0]
+        gate.shut = False
+        await FallingEdge(dut.clk)
+        flip_state_parity(dut, *key)
+        for _ in range(WAIT_LIMIT):
+            await FallingEdge(dut.clk)
+            if watch.first[CNT_STATE_PARITY] is not None:
+                break
+        for _ in range(REQUEST_SETTLE):
+            await FallingEdge(dut.clk)
+        waiting = handle_int(refetch_entry(dut).state_q)
+        flip_refetch_word(dut, TWO_BITS)
+        released = env.clock.now
+        gate.release(fill, released + 1)
+        states = [line_state(dut, *key)]
+        events = {}
+
+        def on_cycle(now, key=key, states=states, events=events, offset=offset, released=released):
+            state = line_state(dut, *key)
+            if state != states[-1]:
+                states.append(state)
+                dut._log.info(f"L's state is {state} in cycle {now}")
+                # the fill's own update first, then the entry's close
+                if now > released and "fill" not in events:
+                    events["fill"] = (now, state)
+                elif "fill" in events and "close" not in events:
+                    events["close"] = (now, state)
+            if "flip" in events or offset is None:
+                return
+            if offset >= 0:
+                due = events["close"][0] + offset if "close" in events else None
+            else:
+                due = released + gap + offset
+            if due == now:
+                flip_state_parity(dut, *key)
+                events["flip"] = (now, state)
+                dut._log.info(f"L's state parity flipped in cycle {now}")
+
+        dut._log.info(f"{offset=}: STATE_PARITY first read 1 in cycle {watch.first[CNT_STATE_PARITY]}, refetch entry"
+                      f" state {waiting} when its word was hit in cycle {released}, fill let go then")
+        watch.listeners.append(on_cycle)
+        await env.wait_done(20000)
+        watch.running = False
+        status = statuses(beats)[0]
+        note = "no second flip" if offset is None else f"offset {offset}"
+        dut._log.info(f"{note}: L at tag line {key}, STATE_PARITY first read 1 in cycle {watch.first[CNT_STATE_PARITY]},"
+                      f" refetch entry state {waiting} when its word was hit, fill let go in cycle {released},"
+                      f" states {states}, fill update {events.get('fill')}, close {events.get('close')}, state"
+                      f" flipped (cycle, state) {events.get('flip')}, refetch AR {refetch_list(watch)},"
+                      f" quad status {status}")
+        found = []
+        if watch.first[CNT_STATE_PARITY] is None or watch.first[CNT_STATE_PARITY] > released:
+            found.append("the bad state was not found while the fill was held")
+        if "close" not in events:
+            found.append(f"L's state did not change twice after the fill was let go, states {states}")
+        elif gap is None:
+            gap = events["close"][0] - released
+        if "flip" not in events and offset is not None:
+            found.append("the second state flip was never made")
+        if offset is None and status != DATA_ERROR:
+            found.append(f"quad status {status} without the second flip, expected DATA_ERROR from the entry's close")
+        if status == OK:
+            want, refetches = {CNT_STATE_PARITY: 2, CNT_REFETCH: 1, CNT_META_ERROR: 1}, 1
+        else:
+            want, refetches = {CNT_STATE_PARITY: 1, CNT_META_ERROR: 1}, 0
+        found += await verdict(env, want)
+        if [addr for _, addr in watch.refetch_ars] != [line.pa] * refetches:
+            found.append(f"refetch AR {refetch_list(watch)}, expected {refetches} to PA {line.pa:#x}")
+        problems += await end_round(env, note, found)
     assert not problems, " | ".join(problems)
     await env.finish()
 
@@ -294,88 +443,91 @@ async def state_refetch_behind_failing_fill(dut, seed, cause):
     """A PENDING line's state parity is flipped at the FIFO head, then its own fill fails.
 
     cause is "bus" (the fill ends in SLVERR) or "entry" (the fill entry's slot reference is made
-    uncorrectable before its beats). The head check finds the bad state and its refetch waits
-    for the fill, which closes the line with ERROR while the refetch waits. The L2 model answers
-    the refetch with OKAY. Returns the problems found.
+    uncorrectable before its beats). The fill is let go at an offset from the flip, so that its
+    last beat comes before, with and after the head check and the refetch request. When the head
+    check counts STATE_PARITY, its refetch must wait for the fill, which closes the line with
+    ERROR, and then fetch. The L2 model answers the refetch with OKAY, so the quad returns the
+    model's data, or the fill's error status. Without a count, the fill's update overwrote the
+    bad state first, and the quad must return the fill's error status with no refetch.
     """
-    env, desc, gate, idle = await small_env(dut, seed)
+    env, desc, gate = await small_env(dut, seed)
     await zero_counters(env)
-    quad = texel_quad(desc, 37, 22)
-    beats = warp(3, [quad])
-    line = Line(env, beats[0])
-    if cause == "bus":
-        env.memory.add_error(line.pa, 128, RESP_SLVERR)
-        allow_status(env, line.va, BUS_ERROR)
-    else:
-        allow_status(env, line.va, DATA_ERROR, FAULT_DATA)
-
-    watch = PortWatch(env, [CNT_STATE_PARITY])
-    gate.shut = True
-    env.send_warp(beats)
-    keys = await settled(env, idle, lambda: len(gate.held) == 1)
-    fill = gate.find(line.pa)
-    assert len(keys) == 1 and fill is not None, f"the quad holds tag lines {keys}, held fills {gate.held}"
-    # the L2 model chose SLVERR as it took the fill's AR, the refetch reads good memory
-    env.memory.clear_errors()
-    pending = line_state(dut, *keys[0])
-    flip_state_parity(dut, *keys[0])
-    flipped = env.clock.now
-    for _ in range(400):
-        await ClockCycles(dut.clk, 1)
-        if watch.first[CNT_STATE_PARITY] is not None:
-            break
-    await ClockCycles(dut.clk, FILL_HOLD)
-    early = list(watch.refetch_ars)
-    if cause == "entry":
-        flip_fill_entry(dut, fill.arid, TWO_BITS)
-    gate.shut = False
-    gate.release(fill, env.clock.now + 1)
-    released = env.clock.now
-    await env.wait_done(20000)
-    watch.running = False
-    dut._log.info(f"{cause}: line at tag line {keys[0]} in state {pending}, fill ARID {fill.arid:#x}; state flipped"
-                  f" in cycle {flipped}, STATE_PARITY first read 1 in cycle {watch.first[CNT_STATE_PARITY]}, fill let go"
-                  f" at {released}; refetch AR {[(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]};"
-                  f" quad {statuses(beats)[0]}")
-
+    error_status = BUS_ERROR if cause == "bus" else DATA_ERROR
+    allow_status(env, None, error_status, None if cause == "bus" else FAULT_DATA)
     problems = []
-    if watch.first[CNT_STATE_PARITY] is None or watch.first[CNT_STATE_PARITY] > released:
-        problems.append(f"the bad state was not found while the fill was held (STATE_PARITY first read 1 in"
-                        f" cycle {watch.first[CNT_STATE_PARITY]}, fill let go at {released})")
-    if early:
-        problems.append(f"refetch AR {early} while the line's own fill was still outstanding")
-    if cause == "bus":
-        want = {CNT_BUS_ERROR: 1, CNT_STATE_PARITY: 1, CNT_REFETCH: 1}
-        records = [Record(FAULT_LINE_BUS, BUS_ERROR, 0, 0, line.va, 0)]
-    else:
-        want = {CNT_META_ERROR: 1, CNT_STATE_PARITY: 1, CNT_REFETCH: 1}
-        records = None
-    problems += await verdict(env, want, records)
-    if [addr for _, addr in watch.refetch_ars] != [line.pa]:
-        problems.append(f"refetch AR {[(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]},"
-                        f" expected one to PA {line.pa:#x}")
-    if not problems:
-        await env.finish()
-    return problems
+    for number, offset in enumerate(RELEASE_OFFSETS):
+        quad = round_quad(desc, number)
+        beats = warp(number, [quad])
+        line = Line(env, beats[0])
+        if cause == "bus":
+            env.memory.add_error(line.pa, 128, RESP_SLVERR)
+        watch = PortWatch(env, [CNT_STATE_PARITY])
+        idle = count_snapshot(dut)
+        gate.shut = True
+        env.send_warp(beats)
+        keys = await settled(env, idle, lambda: len(gate.held) == 1)
+        fill = gate.find(line.pa)
+        assert len(keys) == 1 and fill is not None, f"the quad holds tag lines {keys}, held fills {gate.held}"
+        # the L2 model chose SLVERR as it took the fill's AR, the refetch reads good memory
+        env.memory.clear_errors()
+        gate.shut = False
+        await FallingEdge(dut.clk)
+        pending = line_state(dut, *keys[0])
+        flip_state_parity(dut, *keys[0])
+        if cause == "entry":
+            flip_fill_entry(dut, fill.arid, TWO_BITS)
+        flipped = env.clock.now
+        gate.release(fill, flipped + offset)
+        await env.wait_done(20000)
+        watch.running = False
+        last = [cycle for cycle, arid, addr, _ in env.memory.completed if arid == fill.arid and addr == line.pa][-1]
+        status = statuses(beats)[0]
+        found_at = watch.first[CNT_STATE_PARITY]
+        note = f"{cause}, offset {offset}"
+        dut._log.info(f"{note}: line at tag line {keys[0]} in state {pending}, fill ARID {fill.arid:#x}, state"
+                      f" flipped in cycle {flipped}, STATE_PARITY first read 1 in cycle {found_at}, fill's last beat"
+                      f" at edge {last}, refetch AR {refetch_list(watch)}, quad status {status}")
+
+        found = []
+        early = [cycle for cycle, _ in watch.refetch_ars if cycle < last]
+        if early:
+            found.append(f"refetch AR in cycle {early} while the line's own fill was outstanding (last beat {last})")
+        if found_at is not None:
+            want = {cause_counter(cause): 1, CNT_STATE_PARITY: 1, CNT_REFETCH: 1}
+            refetches = 1
+        else:
+            want = {cause_counter(cause): 1}
+            refetches = 0
+            if status != error_status:
+                found.append(f"quad status {status} without a refetch, expected {error_status} from the failed fill")
+        records = [Record(FAULT_LINE_BUS, BUS_ERROR, 0, 0, line.va, 0)] if cause == "bus" else None
+        found += await verdict(env, want, records)
+        if [addr for _, addr in watch.refetch_ars] != [line.pa] * refetches:
+            found.append(f"refetch AR {refetch_list(watch)}, expected {refetches} to PA {line.pa:#x}")
+        problems += await end_round(env, note, found)
+    assert not problems, " | ".join(problems)
+    await env.finish()
+
+
+def cause_counter(cause):
+    return CNT_BUS_ERROR if cause == "bus" else CNT_META_ERROR
 
 
 @cocotb.test()
 async def test_state_refetch_behind_bus_error_fill(dut):
-    """A bad state found on a PENDING line whose fill then ends in SLVERR: no hang, one refetch, exact counters.
+    """A bad state on a PENDING line whose fill then ends in SLVERR: no hang, counters by the error table.
 
-    The quad returns the model's data after the refetch (or BUS_ERROR). BUS_ERROR, STATE_PARITY
-    and REFETCH read 1, every other counter 0, and the fill's LINE_BUS record is the only one.
+    With STATE_PARITY counted, BUS_ERROR, STATE_PARITY and REFETCH read 1 and one refetch AR
+    follows the fill. Every round's only record is the fill's LINE_BUS record.
     """
-    problems = await state_refetch_behind_failing_fill(dut, 93, "bus")
-    assert not problems, " | ".join(problems)
+    await state_refetch_behind_failing_fill(dut, 93, "bus")
 
 
 @cocotb.test()
 async def test_state_refetch_behind_lost_fill_entry(dut):
-    """A bad state found on a PENDING line whose fill entry then becomes uncorrectable: no hang, one refetch.
+    """A bad state on a PENDING line whose fill entry becomes uncorrectable: no hang, counters by the error table.
 
-    The quad returns the model's data after the refetch (or DATA_ERROR with a FAULT_DATA record
-    naming the line). META_ERROR, STATE_PARITY and REFETCH read 1 and every other counter 0.
+    With STATE_PARITY counted, META_ERROR, STATE_PARITY and REFETCH read 1 and one refetch AR
+    follows the fill. A DATA_ERROR quad has a FAULT_DATA record naming the line.
     """
-    problems = await state_refetch_behind_failing_fill(dut, 94, "entry")
-    assert not problems, " | ".join(problems)
+    await state_refetch_behind_failing_fill(dut, 94, "entry")
