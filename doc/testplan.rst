@@ -549,27 +549,48 @@ error handling table.
        return the model's data, DATA_DBE and REFETCH must read 1 and every
        other counter 0.
    * - ``test_refetch_word_lost_state_flip_on_close``
-     - One quad reads resident line D, which has a double-bit error in every
-       word. Once the refetch AR is taken, two bits of the refetch entry's
-       word are flipped, so the entry closes D with ERROR and the data flag,
-       and D's state parity is flipped in the cycle in which the tag stage
+     - Each round reads a fresh resident line D, which has a double-bit error
+       in every word, with one quad. Once the refetch AR is taken, two bits of
+       the refetch entry's word are flipped, so the entry drops the beats and
+       closes D with ERROR and the data flag. D's state parity is flipped at
+       an offset of -3 to 8 cycles from the cycle in which the tag stage first
        shows that close. The quad returns the model's data after a second
        refetch (DATA_DBE 1, STATE_PARITY 1, REFETCH 2, META_ERROR 1, two
        refetch ARs), or DATA_ERROR with a FAULT_DATA record naming D
        (DATA_DBE 1, REFETCH 1, META_ERROR 1, one refetch AR).
+   * - ``test_refetch_word_lost_before_pending_state_flip``
+     - Each round sends one quad on a new line L whose fill is held and flips
+       L's state parity, so the head check counts STATE_PARITY and the
+       refetch waits for the fill. Two bits of the refetch entry's word are
+       flipped and the fill is let go. The fill closes L READY, and the entry,
+       which never marked L PENDING, closes it with ERROR and the data flag.
+       A first round stops there and must return DATA_ERROR. The others flip
+       L's state parity again at an offset of -2 to 4 cycles from the cycle in
+       which the tag stage shows the close, offset 0 last. The quad returns
+       the model's data after a refetch for the second bad state
+       (STATE_PARITY 2, REFETCH 1, META_ERROR 1), or DATA_ERROR with a
+       FAULT_DATA record naming L (STATE_PARITY 1, META_ERROR 1, no refetch
+       AR).
    * - ``test_state_refetch_behind_bus_error_fill``
      - A quad waits at the FIFO head on a new line whose fill is held and
-       will end in SLVERR. The line's state parity is flipped, the head check
-       must count STATE_PARITY while the fill is held, and then the fill is
-       let go. The refetch waits for the fill and reads good memory, so the
-       quad returns the model's data (BUS_ERROR is accepted). BUS_ERROR,
-       STATE_PARITY and REFETCH read 1, the fill's LINE_BUS record is the
-       only one, and the one refetch AR comes after the fill.
+       ends in SLVERR. The line's state parity is flipped and the fill is
+       let go at an offset of 0 to 15, 24 and 40 cycles from the flip, so
+       that its last beat comes before, with and after the head check. The
+       L2 model answers the refetch with OKAY. When the head check counts
+       STATE_PARITY, the one refetch AR must come after the fill's last
+       beat, BUS_ERROR, STATE_PARITY and REFETCH read 1, and the quad returns
+       the model's data (BUS_ERROR is accepted). Without that count the quad
+       must return BUS_ERROR with no refetch. The fill's LINE_BUS record is
+       the only one.
    * - ``test_state_refetch_behind_lost_fill_entry``
      - The same with the fill entry's slot reference made uncorrectable
-       before its beats, so the fill closes the line with the data flag. The
-       quad returns the model's data (DATA_ERROR with a FAULT_DATA record is
-       accepted), and META_ERROR, STATE_PARITY and REFETCH read 1.
+       before its beats, so the fill closes the line with the data flag.
+       META_ERROR takes the place of BUS_ERROR, and a DATA_ERROR quad has a
+       FAULT_DATA record naming the line.
+
+A round that hangs fails the test by the watchdog, and the rounds after it
+do not run. Each round clears the texel cache at its end, so that a line left
+with a bad state meets no later round.
 
 ECC recovery
 ============

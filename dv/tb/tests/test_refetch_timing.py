@@ -100,12 +100,13 @@ async def verdict(env, want_counters, want_records=None):
     return problems
 
 
-def allow_status(env, line_va, status, record_type=None):
-    """Lets a quad on the one line line_va (any line for None) return status in place of the model's result."""
+def allow_status(env, status, record_type=None):
+    """Lets a quad on one line of the returned set return status in place of the model's result."""
+    allowed = set()
 
     def predictor(beat, result, expected):
         lines = expected.lines or []
-        if len(lines) != 1 or line_va not in (None, lines[0]):
+        if len(lines) != 1 or lines[0] not in allowed:
             return None
         record = None
         if record_type is not None:
@@ -113,6 +114,7 @@ def allow_status(env, line_va, status, record_type=None):
         return type(expected)(status, 0, record)
 
     env.scoreboard.alternates.append(predictor)
+    return allowed
 
 
 def statuses(beats):
@@ -267,7 +269,7 @@ async def test_refetch_word_lost_state_flip_on_close(dut):
     """
     env, desc, gate = await small_env(dut, 92)
     await zero_counters(env)
-    allow_status(env, None, DATA_ERROR, FAULT_DATA)
+    allowed = allow_status(env, DATA_ERROR, FAULT_DATA)
     gap = None
     problems = []
     for number, offset in enumerate(CLOSE_OFFSETS):
@@ -277,6 +279,8 @@ async def test_refetch_word_lost_state_flip_on_close(dut):
         await zero_counters(env)
         assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "line D is not in the data store"
         env.memory.latency = REFETCH_LATENCY
+        allowed.clear()
+        allowed.add(line.va)
 
         watch = PortWatch(env, [CNT_DATA_DBE])
         ready = line_state(dut, *d_key)
@@ -352,13 +356,15 @@ async def test_refetch_word_lost_before_pending_state_flip(dut):
     """
     env, desc, gate = await small_env(dut, 95)
     await zero_counters(env)
-    allow_status(env, None, DATA_ERROR, FAULT_DATA)
+    allowed = allow_status(env, DATA_ERROR, FAULT_DATA)
     gap = None
     problems = []
     for number, offset in enumerate(WAITING_OFFSETS):
         quad = round_quad(desc, number)
         beats = warp(number, [quad])
         line = Line(env, beats[0])
+        allowed.clear()
+        allowed.add(line.va)
         watch = PortWatch(env, [CNT_STATE_PARITY])
         idle = count_snapshot(dut)
         gate.shut = True
@@ -453,12 +459,14 @@ async def state_refetch_behind_failing_fill(dut, seed, cause):
     env, desc, gate = await small_env(dut, seed)
     await zero_counters(env)
     error_status = BUS_ERROR if cause == "bus" else DATA_ERROR
-    allow_status(env, None, error_status, None if cause == "bus" else FAULT_DATA)
+    allowed = allow_status(env, error_status, None if cause == "bus" else FAULT_DATA)
     problems = []
     for number, offset in enumerate(RELEASE_OFFSETS):
         quad = round_quad(desc, number)
         beats = warp(number, [quad])
         line = Line(env, beats[0])
+        allowed.clear()
+        allowed.add(line.va)
         if cause == "bus":
             env.memory.add_error(line.pa, 128, RESP_SLVERR)
         watch = PortWatch(env, [CNT_STATE_PARITY])
