@@ -529,7 +529,7 @@ reads 1.
 
 The second fault is placed through the refetch entry's request word
 (``word_q`` of ``u_refetch`` in the miss table), a fill entry's slot reference
-(``entry_ref_q`` of the miss table) or a tag line's state parity. Both cases
+(``entry_ref_q`` of the miss table) or a tag line's state parity. These cases
 lie outside the single-fault model. Even so the block must not hang, every
 quad must return either the model's data or the error result that the
 specification gives for the line, and the error counters must follow the
