@@ -168,19 +168,32 @@ After a rewind, the check stage holds the head with the refetch watch
 (``abt_data_check``). The miss table takes the refetch request some cycles
 before it marks the slot PENDING, and until then the tag stage still shows the
 old state, which the rewound entry must not read again. The watch keeps the
-slot and normally ends when the tag stage shows it PENDING, or ERROR with the
-data flag, at good state parity. If the state parity flips in the cycle the
-PENDING is written, neither ever shows, and the refetch's READY later rewrites
-the state. So the watch also looks at the update register that the head check
-reads already, and ends on the refetch's own READY or ERROR for the slot. It
-takes that update only after it has seen the refetch's PENDING for the slot go
-through the same register. A refetch for a bad state is taken while a fill may
-still own the slot, and that fill's READY would otherwise let the rewound entry
+slot and normally ends when the tag stage shows it PENDING at good state
+parity. If the state parity flips in the cycle the PENDING is written, that
+never shows, and the refetch's READY later rewrites the state. So the watch
+also looks at the update register that the head check reads already, and ends
+on the refetch's own READY or ERROR for the slot. It takes that update only
+after it has seen the refetch's PENDING for the slot go through the same
+register. A refetch for a bad state is taken while a fill may still own the
+slot, and that fill's READY or ERROR would otherwise let the rewound entry
 through ahead of the refetch. Once the PENDING has gone out nothing else
 updates the slot: the rewound entry holds the line, and the refetch entry only
-marks a slot that no fill owns. The bound checker asserts that the watch is
-clear in the cycle after that closing update, and the ``data_head`` proof
-rebuilds the same wait from the ports.
+marks a slot that no fill owns.
+
+A refetch that loses its own request word before the PENDING sends none. It
+waits for any fill to let go of the slot and closes the line with ERROR and the
+data flag (``update_data_error``). The watch ends on that update too, but only
+once ``refetch_ready`` has been high in an earlier cycle of the watch. A fill
+can close the slot with the same ERROR and data flag while the refetch waits
+for it, and that close always reaches the update register while the refetch
+entry is still busy, or at the latest in its first free cycle. For the same
+reason the tag stage showing ERROR with the data flag does not end the watch.
+
+The bound checker follows the refetch from the ports and asserts that the
+watch is clear in the cycle after the refetch's closing update, and that it
+only ends after the refetch's PENDING or on its close. The ``data_head`` proof
+rebuilds the same wait from the ports and proves that the data store's watch
+matches it in every cycle.
 
 Decode (``abt_decode``) turns 16 texels per clock into exact channel values,
 including the sRGB table and BC1 to BC5. The filter (``abt_filter``) weights
@@ -267,6 +280,24 @@ refetch's line is held by the entry at the FIFO head, so a victim choice cannot
 touch it. The clear point waits until the register is empty, and reset empties
 it.
 
+A completing burst always takes the output register in the cycle of its last
+data write. The refetch's PENDING and an entry close each wait in a held
+register of their own and go out in the next cycle without a completing burst,
+PENDING first. We used to keep the refetch's AR back until its PENDING had
+gone out, but when beats of different IDs interleave a burst can end on every
+clock, and behind such a run the AR left more than 100 cycles after the
+request. Now the refetch entry hands its PENDING over in the cycle it finds the
+slot free and goes straight on to the address lookup and the AR, whatever the
+update traffic. PENDING still reaches the tag stage ahead of the refetch's own
+READY or ERROR. The refetch's first R beat completes no burst, so the held
+PENDING goes out in that cycle at the latest, and a close of the refetch is
+not taken while the PENDING waits. The first beat can therefore be written into
+the data store a cycle before its PENDING reaches the output register. Nothing
+reads the slot then, because after its rewind the data store reads no entry
+until the watch ends. A closed fill releases its slot only as its ERROR leaves
+the held register, so a refetch that waits for the slot marks it PENDING after
+that ERROR and never before it.
+
 The clear point takes every line back at once, so it must not come while any
 fill or refetch can still write a slot. It used to wait for no line to be
 PENDING with good state parity, but one flipped state bit on a line whose fill
@@ -327,11 +358,11 @@ has ended, which needs nothing more, then uses the recorded address or
 translates again through the same walk path. An entry that ends in CLOSE is
 taken by the close engine, whose bus close queue has a place for every
 candidate and shares turns with the round-robin pick, so every record leaves.
-The engine waits only for the update register, which a completing burst holds
-for a cycle, and for the fault manager, whose acceptance of miss table records
-depends on the other record sources and never on the tag stage. Once the last
-entry has ended, the flag rises two or three cycles later and the clear point
-follows.
+The engine waits only for the update register, which a completing burst or a
+held PENDING takes ahead of it for a cycle at a time, and for the fault
+manager, whose acceptance of miss table records depends on the other record
+sources and never on the tag stage. Once the last entry has ended, the flag
+rises two or three cycles later and the clear point follows.
 
 The fill channel carries 64 bytes per clock. With 256 cycles of memory latency
 that needs about 128 lines in flight, which is why the miss table has 128 fill
