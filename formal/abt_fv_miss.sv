@@ -262,9 +262,11 @@ module abt_fv_miss
   localparam logic [2:0] ENTRY_DATA = 3'd4;
   localparam logic [2:0] ENTRY_CLOSE = 3'd5;
   localparam logic [2:0] REFETCH_FREE = 3'd0;
+  localparam logic [2:0] REFETCH_OWNER = 3'd1;
   localparam logic [2:0] REFETCH_DATA = 3'd6;
   localparam logic [2:0] REFETCH_CLOSE = 3'd7;
   localparam logic [1:0] CLOSE_IDLE = 2'd0;
+  localparam logic [1:0] CLOSE_SEND = 2'd2;
   localparam logic [1:0] CLOSE_KIND_BUS = 2'd1;
   localparam logic [1:0] REFETCH_KIND_BUS = 2'd1;
   localparam int unsigned QUEUE_DEPTH = 3;
@@ -496,6 +498,40 @@ module abt_fv_miss
         assert (refetch_places == '0);
         assert (!refetch_first);
       end
+
+      // A held PENDING belongs to a refetch past its update and before its first R beat, and a
+      // refetch close waiting with it is not one of a bus error
+      if (dut.u_update.pending_valid_q) begin
+        assert ((refetch_state != REFETCH_FREE) && (refetch_state != REFETCH_OWNER));
+        assert (!dut.u_refetch.drop_q);
+        if ((dut.u_close.state_q == CLOSE_SEND) && (dut.u_close.entry == 8'(FILL_ENTRIES))) begin
+          assert (dut.u_close.update_valid);
+        end
+        if (refetch_state == REFETCH_DATA) begin
+          assert (!dut.u_refetch.beat_q);
+        end
+        if (refetch_state == REFETCH_CLOSE) begin
+          assert (dut.u_refetch.kind_q != REFETCH_KIND_BUS);
+        end
+      end
+    end
+  end
+
+  // Refetch order: its PENDING is taken when wanted, its AR is loaded in the first cycle the
+  // AR register can take it, and neither its last beat nor its close update is chosen while the
+  // PENDING waits
+  always_comb begin
+    if (rst_n) begin
+      if (dut.refetch_update_want) begin
+        assert (dut.update_from_refetch);
+      end
+      if (dut.refetch_ar_want && (!m_axi_arvalid || m_axi_arready)) begin
+        assert (dut.refetch_ar_go);
+      end
+      if (dut.u_update.pending_valid_q) begin
+        assert (!(dut.r_done && dut.r_refetch));
+        assert (!(dut.update_from_close && dut.close_is_refetch));
+      end
     end
   end
 
@@ -511,7 +547,7 @@ module abt_fv_miss
     localparam int unsigned R_RUN = 4;  // R beats in consecutive cycles at most
 
     // Cycles one close takes from its start to the next cycle the engine can start another
-    localparam int unsigned CLOSE_SPAN = R_RUN + 3;
+    localparam int unsigned CLOSE_SPAN = 2 * R_RUN + 5;
     // Bounds of the states: cycles in the state, counted from 0 in the first cycle
     localparam int unsigned XLATE_BOUND = 3 * (FILL_ENTRIES - 1) + 2;
     localparam int unsigned XLATE_WAIT_BOUND = XLATE_LATENCY + 3;
@@ -677,11 +713,26 @@ module abt_fv_miss
       end
     end
 
+    // A refetch PENDING that is held, or that the refetch entry can still take before the close
+    // hands its update over. It goes out in the first cycle without a completed burst and takes
+    // that cycle from the close, at most once per close: once it has gone, the refetch cannot end
+    // before its first beat, and that beat's cycle lets the close through.
+    logic pending_ahead;
+
+    assign pending_ahead = dut.u_update.pending_valid_q || (refetch_state == REFETCH_FREE)
+                           || (refetch_state == REFETCH_OWNER)
+                           || ((refetch_state == REFETCH_DATA) && dut.u_refetch.beat_q);
+
     // Cycles left of the close under way until the engine is idle again
     always_comb begin
       unique case (dut.u_close.state_q)
-        2'd1: left = COUNT_W'(R_RUN + 2);
-        2'd2: left = dut.u_route.valid_q ? COUNT_W'(R_RUN + 2) - run_q : COUNT_W'(1);
+        2'd1: left = COUNT_W'(2 * R_RUN + 4);
+        2'd2: begin
+          left = dut.u_route.valid_q ? COUNT_W'(R_RUN + 2) - run_q : COUNT_W'(1);
+          if (pending_ahead) begin
+            left = left + COUNT_W'(R_RUN + 2);
+          end
+        end
         default: left = '0;
       endcase
     end

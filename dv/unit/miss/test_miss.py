@@ -1107,8 +1107,10 @@ async def miss_latency(dut):
 
 
 # Cycles from an allocation to the ERROR update of its line: miss_progress.sby proves that an entry
-# frees within 4,545 cycles of its allocation for a micro-TLB that answers within 3 cycles and a
-# memory that returns each beat within 3, and the update leaves its register a cycle after the close
+# frees within 7,647 cycles of its allocation for a micro-TLB that answers within 3 cycles and a
+# memory that returns each beat within 3. Of that, 3,102 cycles allow for a refetch PENDING taking
+# a cycle from every close ahead. This case sends no refetch, so it holds the bound without that
+# term, 4,545 cycles, and the update leaves its register a cycle after the close.
 LIVE_BOUND = 4546
 
 
