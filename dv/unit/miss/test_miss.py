@@ -676,11 +676,11 @@ async def refetch_under_updates(dut):
     taken = bench.refetch_taken_log[-1][0]
     ar_cycle = [a[0] for a in bench.ar_log if a[1] == ARID_REFETCH][-1]
     ready_cycles = {u[0] for u in bench.updates if u[2] == LINE_READY and u[1] != target[0]}
-    busy = all(cycle in ready_cycles for cycle in range(taken, ar_cycle + 1))
+    busy = all(cycle in ready_cycles for cycle in range(taken, taken + quiet_delay + 1))
     target_updates = [u for u in bench.updates if u[1] == target[0]][-2:]
     dut._log.info(f"refetch taken at {taken}, AR at {ar_cycle}, quiet delay {quiet_delay};"
                   f" updates of the slot {target_updates}")
-    assert busy, "a cycle between the request and the AR had no completed burst, the case did not arise"
+    assert busy, "a cycle after the request had no completed burst, the case did not arise"
     assert ar_cycle - taken == quiet_delay, f"AR {ar_cycle - taken} cycles after the request, quiet {quiet_delay}"
     assert [u[2] for u in target_updates] == [LINE_PENDING, LINE_READY], target_updates
     assert bench.events[CNT_REFETCH] == 2
