@@ -1306,9 +1306,9 @@ async def miss_table_refetch_lost_state_flip(dut):
 @cocotb.test()
 async def miss_table_refetch_waits_past_fill_data_error(dut):
     """As the wait past a fill, but the fill loses its entry and closes the slot with ERROR and
-    the data flag while the refetch still waits. That close must not end the wait, so the rewound
-    entry is read only after the refetch's own PENDING, and the refetch's data makes the quad
-    good."""
+    the data flag while the refetch still waits. The rewound entry is read only after the
+    refetch's own PENDING, and the refetch's data makes the quad good. Here the PENDING follows
+    the fill's close within a few cycles; the modelled case below holds it back for longer."""
     bench = await start(dut, 76, real_miss=True)
     line_va = 0x1357A13
     slot = await refetch_waits_for_fill(dut, bench, line_va, 3)
@@ -1336,4 +1336,52 @@ async def miss_table_refetch_waits_past_fill_data_error(dut):
     assert not early, "the rewound entry was read at %s, before the refetch's PENDING at %d" % (early, pending)
     assert bench.passes[-1]["info"]["status"] == ct.STATUS_OK
     assert bench.errors[ct.CNT_STATE_PARITY] == 1 and bench.errors[ct.CNT_REFETCH] == 1
+    assert not bench.faults
+
+
+@cocotb.test()
+async def refetch_waits_past_fill_data_error_late_pending(dut):
+    """A fill that still owns the slot closes it with ERROR and the data flag while the refetch
+    for a bad state waits, and the refetch's PENDING comes only long after. The tag stage shows
+    ERROR with the data flag at good parity all that time, which must not end the wait."""
+    bench = await start(dut, 77)
+    line_va = 0x0CAFE12
+    bench.miss.hold = True
+    bench.add_quad([[{1: line_va}]])
+    await bench.run(cycles=40)
+    assert len(bench.miss.allocs) == 1
+    slot = bench.slot_of(line_va)
+    bench.flip_state_parity(slot)
+    for _ in range(200):
+        await bench.run(cycles=1)
+        refetch = next((item for item in bench.miss.jobs if item["refetch"]), None)
+        if refetch is not None:
+            break
+    else:
+        raise AssertionError("the bad state was never refetched")
+
+    # The refetch marks the slot only after the fill has closed it, and late
+    refetch["due"] = bench.cycle + 200
+    bench.miss.data_vas = {line_va}
+    first_issue = len(bench.issues)
+    bench.miss.hold = False
+    fill_close = None
+    pending = None
+    for _ in range(2000):
+        await bench.run(cycles=1)
+        fill_open = any(not item["refetch"] and item["slot"] == slot for item in bench.miss.jobs)
+        if fill_close is None and not fill_open:
+            fill_close = bench.cycle
+            bench.miss.data_vas = set()
+        if pending is None and refetch["step"] != "pending":
+            pending = bench.cycle
+        if bench.done():
+            break
+    await bench.run()
+    finish(bench)
+    assert fill_close is not None and pending is not None and pending > fill_close + 100
+    early = [cycle for cycle in bench.issues[first_issue:] if cycle <= pending]
+    assert not early, "the rewound entry was read at %s, before the refetch's PENDING at %d" % (early, pending)
+    assert bench.passes[-1]["info"]["status"] == ct.STATUS_OK
+    assert bench.errors[ct.CNT_STATE_PARITY] == 1 and len(bench.miss.refetches) == 1
     assert not bench.faults
