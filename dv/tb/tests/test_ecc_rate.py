@@ -486,6 +486,7 @@ class AnisotropicRun:
         self.results = []
         self.times = []
         self.loads = []
+        self.checked = 0
 
     def first_refetch(self):
         return min((cycle for cycle, arid, _ in self.ars if arid == REFETCH_ID), default=None)
@@ -497,18 +498,13 @@ class AnisotropicRun:
         return ars, results
 
 
-async def anisotropic_run(env, desc, run, limit=400000, drain=False):
-    """Runs the stream until the measured warp has sent its last result.
-
-    The warps behind it are cut off by the reset that starts the next run, because
-    only the measured warp is timed and every tail would triple the run time. Every
-    result sent up to then is checked. The last run drains, so the warps rewound
-    behind both errors are checked to their last result.
-    """
+async def anisotropic_run(env, desc, run, limit=400000):
+    """Runs the stream until every warp has sent its last result, timing the measured warp on the way."""
     store = StepDataStore(env.dut)
     run.start = await restart(env)
     ar_mark = len(env.memory.ar_log)
     completed_mark = len(env.memory.completed)
+    checked_mark = env.scoreboard.checked
     warm, run.warps = anisotropic_stream(desc)
     # the lines of the shared quads are brought in first, so the stream runs on resident lines
     env.send_warp(warm)
@@ -528,11 +524,12 @@ async def anisotropic_run(env, desc, run, limit=400000, drain=False):
             break
     else:
         raise AssertionError(f"{run.name}: the measured warp has no last result after {limit} cycles")
-    if drain:
-        await env.wait_done(limit)
+    run.end = max(beat.result.cycle for beat in measured) - run.start
+
+    # the tail behind the measured warp is drained and checked too
+    await env.wait_done(limit)
     for watcher in watchers:
         assert watcher.done(), f"{run.name}: a target line never landed in the data store"
-    run.end = max(beat.result.cycle for beat in measured) - run.start
     run.ars = [(cycle - run.start, arid, addr) for cycle, arid, addr, _ in env.memory.ar_log[ar_mark:]]
     run.results = sorted(
         (beat.result.cycle - run.start, beat.warp_id, beat.beat, beat.result.status, beat.result.data)
@@ -549,6 +546,12 @@ async def anisotropic_run(env, desc, run, limit=400000, drain=False):
     assert not scoreboard.errors, f"{run.name}: {len(scoreboard.errors)} mismatches, first: {scoreboard.errors[0]}"
     for model in (env.memory, env.mmu, env.driver, env.monitor):
         assert not model.protocol_errors, f"{run.name}: {model.protocol_errors[:4]}"
+    beats = [beat for beats in [warm] + run.warps for beat in beats]
+    missing = [(beat.warp_id, beat.beat) for beat in beats if getattr(beat, "result", None) is None]
+    assert not missing, f"{run.name}: beats without a result (warp id, beat): {missing[:8]}"
+    run.checked = scoreboard.checked - checked_mark
+    assert run.checked == len(beats), f"{run.name}: {run.checked} results checked for {len(beats)} beats"
+    env.check()
 
 
 @cocotb.test()
@@ -562,11 +565,11 @@ async def test_anisotropic_recovery(dut):
     one = AnisotropicRun("run with one error", [0])
     two = AnisotropicRun("run with two errors", [0, 4])
     for run in (clean, one, two):
-        await anisotropic_run(env, desc, run, drain=run is two)
+        await anisotropic_run(env, desc, run)
         dut._log.info(
             f"{run.name}: detections (cycle, warp, cycles) {run.times}, warps in flight at detection {run.loads},"
             f" last result of the measured warp {run.end} cycles after the reset,"
-            f" {len(run.results)} results checked"
+            f" last result of the run {run.results[-1][0]}, {run.checked} results checked"
         )
     await env.reset()
 
