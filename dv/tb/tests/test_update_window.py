@@ -3,7 +3,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from model.texture import RGBA8, Descriptor, Sampler
-from model.tmu import BUS_ERROR, FAULT_LINE_BUS, FAULT_XLATE, XLATE_FAULT, Prediction, Record
+from model.tmu import BUS_ERROR, FAULT_LINE_BUS, FAULT_XLATE, OK, XLATE_FAULT, Prediction, Record
 from tmu_env.coverage import event_hook
 from tmu_env.env import (
     CNT_BUS_ERROR,
@@ -44,6 +44,9 @@ RESPONSES = dict(slverr=RESP_SLVERR, decerr=RESP_DECERR)
 # cycles from the last beat to the action, for the own clear point from the cycle in which the
 # lock wait count reaches its limit to the last beat
 OFFSETS = range(-4, 5)
+# with the locked sub-pass first the clear point always waits for the allocator's FIFO entry,
+# so the clear lands at the same distance from the last beat whatever the offset
+LOCKED_FIRST_OFFSETS = (-4, 0, 4)
 LEAD = 24
 WALK_LATENCY = 30
 
@@ -396,7 +399,7 @@ async def wait_replaying(env, limit=20000):
     raise AssertionError(f"{env.scoreboard.outstanding} beats without a result after {limit} cycles")
 
 
-async def split_case(env, desc, geometry, kind, offset, action):
+async def split_case(env, desc, geometry, kind, offset, action, locked_first=False):
     case = Case(env, desc, geometry, kind, offset)
     marks = await clean(env)
     send_tiles(env, desc, 1, geometry.lockers + geometry.hits)
@@ -404,10 +407,15 @@ async def split_case(env, desc, geometry, kind, offset, action):
     lock_set(env, geometry)
     case.arm()
     env.send_warp(warp(ALLOCATOR, [tile_quad(desc, geometry.fill)]))
-    env.send_warp(warp(SPLIT, [split_quad(desc, geometry.fill, geometry.newcomer)]))
-    behind = [tile_quad(desc, tile) for tile in geometry.hits] + [tile_quad(desc, geometry.fill),
-                                                                  tile_quad(desc, geometry.lockers[0])]
-    env.send_warp(warp(BEHIND, behind))
+    # the locked line on lanes 0 and 1 puts its sub-pass first, and no quad behind reads the line
+    if locked_first:
+        split = split_quad(desc, geometry.newcomer, geometry.fill)
+        behind = geometry.hits + [geometry.lockers[0]]
+    else:
+        split = split_quad(desc, geometry.fill, geometry.newcomer)
+        behind = geometry.hits + [geometry.fill, geometry.lockers[0]]
+    env.send_warp(warp(SPLIT, [split]))
+    env.send_warp(warp(BEHIND, [tile_quad(desc, tile) for tile in behind]))
     held = await case.catch()
     event_hook("locked_set")
     watch = cocotb.start_soon(case.watch_clear(8000))
@@ -416,11 +424,13 @@ async def split_case(env, desc, geometry, kind, offset, action):
     if kind in RESPONSES:
         env.scoreboard.expect(ALLOCATOR, 0, Prediction(BUS_ERROR, 0))
 
-        def line_first(beat, result, expected):
-            if (beat.warp_id, beat.beat) == (SPLIT, 0):
-                return Prediction(BUS_ERROR, 0)
-            return None
+    def line_first(beat, result, expected):
+        if (beat.warp_id, beat.beat) == (SPLIT, 0):
+            return Prediction(BUS_ERROR, 0)
+        return None
 
+    alternate = kind in RESPONSES and not locked_first
+    if alternate:
         env.scoreboard.alternates.append(line_first)
     try:
         await clear_near_last(env, case, held, offset, action)
@@ -430,7 +440,7 @@ async def split_case(env, desc, geometry, kind, offset, action):
             await wait_unparked(env)
             parked = []
     finally:
-        if kind in RESPONSES:
+        if alternate:
             env.scoreboard.alternates.remove(line_first)
     await watch
     fills = case.fills_after(case.last)
@@ -440,6 +450,12 @@ async def split_case(env, desc, geometry, kind, offset, action):
         f"{case.name('split ' + action)}: last beat {case.last}, clear {case.clear_cycle}, fills of the line after"
         f" it {fills}, split quad status {split_status}, parked warps {parked}"
     )
+    if locked_first:
+        # nothing else reads the line after the clear, so the split quad's own lookup fetched it
+        assert split_status == OK and SPLIT not in parked and len(fills) == 1, (
+            f"split quad status {split_status}, parked warps {parked}, fills of the line after the clear {fills}:"
+            " the line's sub-pass was looked up first"
+        )
     env.check()
     case.check_last(marks)
     assert case.clear_cycle is not None, "no clear point"
@@ -581,17 +597,17 @@ async def recover(env, fill_va, limit=200):
     env.scoreboard.overrides.clear()
 
 
-async def sweep(env, desc, geometry, kind, run_case, action):
+async def sweep(env, desc, geometry, kind, run_case, action, offsets=OFFSETS):
     """Runs every offset, so that one failing offset does not hide the others, and fails with all of them."""
     failures = []
-    for offset in OFFSETS:
+    for offset in offsets:
         try:
             await run_case(env, desc, geometry, kind, offset, action)
         except AssertionError as error:
             failures.append(f"offset {offset:+d}: {str(error).splitlines()[0][:240]}")
             env.dut._log.error(f"{kind} offset {offset:+d} failed: {error}")
             await recover(env, tile_va(desc, geometry.fill))
-    assert not failures, f"{len(failures)} of {len(OFFSETS)} offsets failed: " + " | ".join(failures)
+    assert not failures, f"{len(failures)} of {len(offsets)} offsets failed: " + " | ".join(failures)
     await env.finish()
 
 
@@ -645,3 +661,16 @@ async def test_split_pass_own_clear(dut, kind):
     """The tag stage's own clear point near a fill's last beat, with the split quad waiting on the locked set."""
     env, desc, geometry = await window_env(dut, 76)
     await sweep(env, desc, geometry, kind, split_case, "own")
+
+
+async def locked_first_case(env, desc, geometry, kind, offset, action):
+    await split_case(env, desc, geometry, kind, offset, action, locked_first=True)
+
+
+@cocotb.test()
+@cocotb.parametrize(kind=SPLIT_KINDS, action=("invalidate", "own"))
+async def test_split_pass_locked_first(dut, kind, action):
+    """The split pass with its pairs of lanes swapped, so the locked sub-pass is looked up first and the
+    line's sub-pass only after the clear point."""
+    env, desc, geometry = await window_env(dut, 77)
+    await sweep(env, desc, geometry, kind, locked_first_case, action, LOCKED_FIRST_OFFSETS)
