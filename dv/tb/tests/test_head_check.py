@@ -41,6 +41,9 @@ FAST_LATENCY = 20
 SETTLE = 20
 LINE_BITS = 7
 VA_BITS = 48
+# warp ids of the blocking quad and of the quads under test
+BLOCKING = 2
+UNDER_TEST = 3
 
 
 async def head_env(dut, seed):
@@ -50,21 +53,60 @@ async def head_env(dut, seed):
     return env, textures
 
 
-async def block_head(env, desc, tile, warp_id):
+def quads_on(desc, point, warp_id=UNDER_TEST):
+    """Eight quads on the texel point of level 0."""
+    return warp(warp_id, [texel_quad(desc, *point)] * 8)
+
+
+def line_of(env, desc, point):
+    return Line(env, warp(0, [texel_quad(desc, *point)])[0])
+
+
+async def resident_line(env, desc, point):
+    """The line of the point, once a warp of its own has brought it in."""
+    await run_warp(env, quads_on(desc, point, 1))
+    return line_of(env, desc, point)
+
+
+async def block_head(env, desc, tile):
     """The refetch tests' blocking quad, on tile number tile of texture 1."""
     blocker = Blocker(desc)
     blocker.next = tile
-    await refetch_block_head(env, blocker, warp_id)
+    await refetch_block_head(env, blocker, BLOCKING)
 
 
 def blocking_fill_outstanding(env):
     return any(burst.arid < 0x80 and burst.sent == 0 for burst in env.memory.pending)
 
 
-async def held_line(env, beats):
+async def hold_line(env, other, tile, beats, latency=FAST_LATENCY):
+    """Sends the blocking quad and then the quads under test, whose fills take latency cycles.
+
+    Returns the one tag line that the quads hold while they wait behind the blocking fill.
+    """
+    await block_head(env, other, tile)
+    env.memory.latency = latency
     held = await lines_held_by(env, beats)
     assert len(held) == 1, f"the quads hold {held}, expected one line"
     return held[0]
+
+
+async def drain_quads(env):
+    """Waits for every result, first making sure that the blocking fill still held the quads at the injection."""
+    assert blocking_fill_outstanding(env), "the blocking fill returned before the injection"
+    await env.wait_done(20000)
+    env.check()
+
+
+def check_bus_errors(env):
+    statuses = [result.status for result in env.monitor.results if result.warp_id == UNDER_TEST]
+    assert statuses == [BUS_ERROR] * 8, f"statuses of the quads on the line {statuses}"
+
+
+def check_one_refetch(env, ars, line):
+    seen = refetches(env, ars)
+    assert [addr for _, addr in seen] == [line.pa], f"refetch ARs {seen}, expected one to {line.pa:#x}"
+    return seen
 
 
 async def check_rows_flipped(dut, slot, before, bits):
@@ -103,6 +145,12 @@ async def park_registers(env):
     return values
 
 
+async def check_parks_empty(env):
+    parks = await park_registers(env)
+    nonzero = {name: hex(value) for name, value in parks.items() if value}
+    assert not nonzero, f"park registers that are not zero: {nonzero}"
+
+
 # Item: TAG_PARITY at the head check
 
 
@@ -116,26 +164,21 @@ async def test_double_bit_error_bad_tag(dut):
     env, (desc, other) = await head_env(dut, 1201)
     store = DataStore(dut)
     point = (12, 22)
-    await run_warp(env, warp(1, [texel_quad(desc, *point)] * 8))
-    line = Line(env, warp(0, [texel_quad(desc, *point)])[0])
+    line = await resident_line(env, desc, point)
     slots = store.line_slots(line.data)
     assert len(slots) == 1, f"line slots {slots}"
     ars, walks = len(env.memory.ar_log), len(env.mmu.walk_log)
-    await block_head(env, other, 0, 2)
-    bank, index = await held_line(env, warp(3, [texel_quad(desc, *point)] * 8))
+    bank, index = await hold_line(env, other, 0, quads_on(desc, point))
 
     # every word of the line gets the same two flips, both words of a row in one time step
     before = [handle_int(store_word(dut, row_bank, slots[0])) for row_bank in range(BANKS)]
     store.corrupt_line(line.data, [3, 40], **ALL_WORDS)
     flip_tag_parity(dut, bank, index)
     await check_rows_flipped(dut, slots[0], before, [3, 40])
-    assert blocking_fill_outstanding(env), "the blocking fill returned before the injection"
 
-    await env.wait_done(20000)
-    env.check()
-    seen = refetches(env, ars)
+    await drain_quads(env)
+    seen = check_one_refetch(env, ars, line)
     dut._log.info(f"tag line {bank}/{index}, slot {slots[0]}, refetch ARs {seen}, line PA {line.pa:#x}")
-    assert [addr for _, addr in seen] == [line.pa], f"refetch ARs {seen}, expected one to {line.pa:#x}"
     assert not walks_of(env, line.va, walks), "the refetch walked"
     await check_error_counters(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, "double-bit error, bad tag:")
     records = await env.drain_faults()
@@ -151,21 +194,16 @@ async def test_state_parity_bad_tag(dut):
     """
     env, (desc, other) = await head_env(dut, 1202)
     point = (36, 10)
-    await run_warp(env, warp(1, [texel_quad(desc, *point)] * 8))
-    line = Line(env, warp(0, [texel_quad(desc, *point)])[0])
+    line = await resident_line(env, desc, point)
     ars, walks = len(env.memory.ar_log), len(env.mmu.walk_log)
-    await block_head(env, other, 1, 2)
-    bank, index = await held_line(env, warp(3, [texel_quad(desc, *point)] * 8))
+    bank, index = await hold_line(env, other, 1, quads_on(desc, point))
     flip_state_parity(dut, bank, index)
     flip_tag_parity(dut, bank, index)
     await RisingEdge(dut.clk)
-    assert blocking_fill_outstanding(env), "the blocking fill returned before the injection"
 
-    await env.wait_done(20000)
-    env.check()
-    seen = refetches(env, ars)
+    await drain_quads(env)
+    seen = check_one_refetch(env, ars, line)
     dut._log.info(f"tag line {bank}/{index}, refetch ARs {seen}, line PA {line.pa:#x}")
-    assert [addr for _, addr in seen] == [line.pa], f"refetch ARs {seen}, expected one to {line.pa:#x}"
     assert not walks_of(env, line.va, walks), "the refetch walked"
     await check_error_counters(env, {CNT_STATE_PARITY: 1, CNT_REFETCH: 1, CNT_TAG_PARITY: 1},
                                "state parity, bad tag:")
@@ -186,14 +224,11 @@ async def bus_error_line_bad_tag(dut, seed, point, resp, during_fill):
     head check counts nothing because it needs no tag.
     """
     env, (desc, other) = await head_env(dut, seed)
-    beats = warp(3, [texel_quad(desc, *point)] * 8)
-    line = Line(env, beats[0])
+    line = line_of(env, desc, point)
     env.memory.add_error(line.pa, 128, resp)
     ars = len(env.memory.ar_log)
-    await block_head(env, other, 2, 2)
     # the fill under test returns after the injection when the tag goes bad during the fill
-    env.memory.latency = 200 if during_fill else FAST_LATENCY
-    bank, index = await held_line(env, beats)
+    bank, index = await hold_line(env, other, 2, quads_on(desc, point), latency=200 if during_fill else FAST_LATENCY)
     tag_bit, va_bit = tag_address_bit(dut, bank, index, line.va)
     if not during_fill:
         await wait_completed(env, line.pa)
@@ -207,20 +242,15 @@ async def bus_error_line_bad_tag(dut, seed, point, resp, during_fill):
         await wait_completed(env, line.pa)
         await ClockCycles(dut.clk, SETTLE)
     env.memory.latency = FAST_LATENCY
-    assert blocking_fill_outstanding(env), "the blocking fill returned before the quads could wait on it"
 
-    await env.wait_done(20000)
-    env.check()
-    statuses = [result.status for result in env.monitor.results if result.warp_id == 3]
-    assert statuses == [BUS_ERROR] * 8, f"statuses of the quads on the line {statuses}"
+    await drain_quads(env)
+    check_bus_errors(env)
     seen = refetches(env, ars)
     assert not seen, f"refetches of a bus-error line whose tag parity is bad: {seen}"
     records = await env.drain_faults()
     dut._log.info(f"records {records}")
     env.compare_records(records, [Record(FAULT_LINE_BUS, BUS_ERROR, 0, 0, line.va, 0)])
-    parks = await park_registers(env)
-    nonzero = {name: hex(value) for name, value in parks.items() if value}
-    assert not nonzero, f"park registers that are not zero: {nonzero}"
+    await check_parks_empty(env)
     await check_error_counters(env, {CNT_BUS_ERROR: 1}, "bus-error line, bad tag:")
 
 
@@ -245,9 +275,7 @@ async def check_refetch_record(env, line, tag_va, fill_records):
     env.dut._log.info(f"records {records}, line VA {line.va:#x}, VA in the bad tag {tag_va:#x}")
     refetch = Record(FAULT_LINE_BUS, BUS_ERROR, 0, 0, 0, 0)
     env.compare_records(records, fill_records + [refetch])
-    parks = await park_registers(env)
-    nonzero = {name: hex(value) for name, value in parks.items() if value}
-    assert not nonzero, f"park registers that are not zero: {nonzero}"
+    await check_parks_empty(env)
 
 
 @cocotb.test()
@@ -259,24 +287,18 @@ async def test_refetch_bus_error_bad_tag_ready_line(dut):
     env, (desc, other) = await head_env(dut, 1205)
     store = DataStore(dut)
     point = (44, 14)
-    await run_warp(env, warp(1, [texel_quad(desc, *point)] * 8))
-    line = Line(env, warp(0, [texel_quad(desc, *point)])[0])
+    line = await resident_line(env, desc, point)
     env.memory.add_error(line.pa, 128, RESP_SLVERR)
     ars = len(env.memory.ar_log)
-    await block_head(env, other, 3, 2)
-    bank, index = await held_line(env, warp(3, [texel_quad(desc, *point)] * 8))
+    bank, index = await hold_line(env, other, 3, quads_on(desc, point))
     tag_bit, va_bit = tag_address_bit(dut, bank, index, line.va)
     assert store.corrupt_line(line.data, [3, 40], **ALL_WORDS), "the line is not in the data store"
     flip_tag_bit(dut, bank, index, tag_bit)
     await RisingEdge(dut.clk)
-    assert blocking_fill_outstanding(env), "the blocking fill returned before the injection"
 
-    await env.wait_done(20000)
-    env.check()
-    statuses = [result.status for result in env.monitor.results if result.warp_id == 3]
-    assert statuses == [BUS_ERROR] * 8, f"statuses of the quads on the line {statuses}"
-    seen = refetches(env, ars)
-    assert [addr for _, addr in seen] == [line.pa], f"refetch ARs {seen}, expected one to {line.pa:#x}"
+    await drain_quads(env)
+    check_bus_errors(env)
+    check_one_refetch(env, ars, line)
     await check_refetch_record(env, line, line.va ^ (1 << va_bit), [])
     # A double-bit error alone on a READY line refetches from the recorded PA, so no TAG_PARITY
     await check_error_counters(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1, CNT_BUS_ERROR: 1}, "refetch bus error, bad tag:")
@@ -289,26 +311,21 @@ async def test_refetch_bus_error_bad_tag_error_line(dut):
     The fill's record names the line VA, and the refetch's record must not name the VA in the bad tag.
     """
     env, (desc, other) = await head_env(dut, 1206)
-    beats = warp(3, [texel_quad(desc, 26, 42)] * 8)
-    line = Line(env, beats[0])
+    point = (26, 42)
+    line = line_of(env, desc, point)
     env.memory.add_error(line.pa, 128, RESP_SLVERR)
     ars = len(env.memory.ar_log)
-    await block_head(env, other, 4, 2)
-    bank, index = await held_line(env, beats)
+    bank, index = await hold_line(env, other, 4, quads_on(desc, point))
     tag_bit, va_bit = tag_address_bit(dut, bank, index, line.va)
     await wait_completed(env, line.pa)
     await ClockCycles(dut.clk, SETTLE)
     flip_state_parity(dut, bank, index)
     flip_tag_bit(dut, bank, index, tag_bit)
     await RisingEdge(dut.clk)
-    assert blocking_fill_outstanding(env), "the blocking fill returned before the injection"
 
-    await env.wait_done(20000)
-    env.check()
-    statuses = [result.status for result in env.monitor.results if result.warp_id == 3]
-    assert statuses == [BUS_ERROR] * 8, f"statuses of the quads on the line {statuses}"
-    seen = refetches(env, ars)
-    assert [addr for _, addr in seen] == [line.pa], f"refetch ARs {seen}, expected one to {line.pa:#x}"
+    await drain_quads(env)
+    check_bus_errors(env)
+    check_one_refetch(env, ars, line)
     fill = Record(FAULT_LINE_BUS, BUS_ERROR, 0, 0, line.va, 0)
     await check_refetch_record(env, line, line.va ^ (1 << va_bit), [fill])
     # A bad state with a bad tag counts TAG_PARITY at the head check
@@ -323,10 +340,6 @@ def lanes_quad(desc, points):
     return dict(op=SAMPLE_LOD, s=s, t=t)
 
 
-def line_of(env, desc, point):
-    return Line(env, warp(0, [texel_quad(desc, *point)])[0])
-
-
 @cocotb.test()
 async def test_translation_fault_after_bad_tag_bus_error_line(dut):
     """One quad whose lane 0 reads a bus-error line with a flipped tag bit and whose other lanes read a line
@@ -338,14 +351,14 @@ async def test_translation_fault_after_bad_tag_bus_error_line(dut):
     bus, fault = line_of(env, desc, bus_point), line_of(env, desc, fault_point)
     assert bus.va >> 12 != fault.va >> 12, "both lines are in one page"
     assert not walks_of(env, fault.va, 0), "the faulting line's page was walked before"
-    beats = warp(3, [lanes_quad(desc, [bus_point, fault_point, fault_point, fault_point])])
+    beats = warp(UNDER_TEST, [lanes_quad(desc, [bus_point, fault_point, fault_point, fault_point])])
     env.memory.add_error(bus.pa, 128, RESP_SLVERR)
     env.mmu.set_fault(fault.va)
     prediction = env.model.predict(beats[0])
     assert prediction.status == XLATE_FAULT and prediction.record.address == fault.va, (
         f"model status {prediction.status}, record {prediction.record}")
     answers = len(env.mmu.response_log)
-    await block_head(env, other, 5, 2)
+    await block_head(env, other, 5)
     held = await lines_held_by(env, beats)
     assert len(held) == 2, f"the quad holds {held}, expected two lines"
     bus_tags = []
@@ -387,9 +400,9 @@ async def test_translation_fault_after_bad_tag_bus_error_line(dut):
     records = sorted(await env.drain_faults(), key=lambda record: record.type)
     dut._log.info(f"records {records}")
     env.compare_records(records, [Record(FAULT_LINE_BUS, BUS_ERROR, 0, 0, bus.va, 0),
-                                  Record(FAULT_XLATE, XLATE_FAULT, 0, 3, fault.va, 0, parked=True)])
+                                  Record(FAULT_XLATE, XLATE_FAULT, 0, UNDER_TEST, fault.va, 0, parked=True)])
 
-    env.scoreboard.cancel(3, 0)
+    env.scoreboard.cancel(UNDER_TEST, 0)
     await env.write(REG_PARK_CMD, slot | (PARK_CANCEL << 4))
     await env.wait_done(20000)
     env.check()
