@@ -445,6 +445,19 @@ window could not be placed.
    * - ``test_split_pass_own_clear``
      - The tag stage's own clear point, timed as in the third test, with the
        quads of the previous test.
+   * - ``test_split_pass_locked_first``
+     - The split quad of the previous two tests with its pairs of lanes
+       swapped, so that lanes 0 and 1 read the new line of the locked set,
+       and no quad behind it on the line. The locked sub-pass is then looked
+       up first and the line's sub-pass only after the clear point. The test
+       asserts this order from the ports: the split quad returns OK, it does
+       not park, and the line is fetched once after the clear. In the other
+       order the split quad would take the fill's outcome, and with OKAY
+       nothing would fetch the line again. Run with INVALIDATE.TEXEL_CACHE
+       and with the own clear point, for OKAY, SLVERR and a translation
+       fault. Only the offsets -4, 0 and +4 are run, because in this order
+       the clear point waits for the allocating quad's FIFO entry and comes
+       the same number of cycles after the last beat at every offset.
 
 Every case checks each result against the model, and that the line is
 fetched exactly once after its last beat (by the quads after the clear). It
@@ -560,7 +573,8 @@ injected must read zero.
      - DATA_DBE and REFETCH 0, 1 and 2, every AR and result before the first
        refetch AR as in the run without errors, the measured warp's last
        result at most 600 cycles later than without errors, time from
-       detection reported
+       detection reported, and every run drained with all 392 results
+       checked against the model
      - ``top:test_ecc_rate:test_anisotropic_recovery``
 
 The streaming run sends 5,000 measured warps of bilinear and trilinear quads,
