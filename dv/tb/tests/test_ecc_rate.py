@@ -546,11 +546,11 @@ async def anisotropic_run(env, desc, run, limit=400000):
     assert not scoreboard.errors, f"{run.name}: {len(scoreboard.errors)} mismatches, first: {scoreboard.errors[0]}"
     for model in (env.memory, env.mmu, env.driver, env.monitor):
         assert not model.protocol_errors, f"{run.name}: {model.protocol_errors[:4]}"
-    beats = [beat for beats in [warm] + run.warps for beat in beats]
-    missing = [(beat.warp_id, beat.beat) for beat in beats if getattr(beat, "result", None) is None]
+    sent = [beat for beats in [warm] + run.warps for beat in beats]
+    missing = [(beat.warp_id, beat.beat) for beat in sent if getattr(beat, "result", None) is None]
     assert not missing, f"{run.name}: beats without a result (warp id, beat): {missing[:8]}"
     run.checked = scoreboard.checked - checked_mark
-    assert run.checked == len(beats), f"{run.name}: {run.checked} results checked for {len(beats)} beats"
+    assert run.checked == len(sent), f"{run.name}: {run.checked} results checked for {len(sent)} beats"
     env.check()
 
 
