@@ -21,6 +21,7 @@ module abt_data_flat
     input  logic        [ TAG_BANKS-1:0]                  update_valid,
     input  logic        [ TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
     input  line_state_e [ TAG_BANKS-1:0]                  update_state,
+    input  logic        [ TAG_BANKS-1:0]                  update_data_error,
     output logic                                          release_valid,
     output logic        [ TAG_BANKS-1:0]                  release_line,
     output logic        [ TAG_BANKS-1:0][     SLOT_W-1:0] release_slot,
@@ -80,6 +81,7 @@ module abt_data_flat
   assign line.update_valid = update_valid;
   assign line.update_index = update_index;
   assign line.update_state = update_state;
+  assign line.update_data_error = update_data_error;
   assign release_valid = line.release_valid;
   assign release_line = line.release_line;
   assign release_slot = line.release_slot;
