@@ -1,11 +1,21 @@
-# make gatesim: gate-level simulation of the make synth netlist in Icarus
-# Verilog with the ASAP7 cell models; the whole block by default, a unit with
-# GATESIM_TOP=abt_regs; not part of CI
+# make gatesim: gate-level simulation of the make synth netlist with the ASAP7
+# cell models, in Icarus Verilog or with GATESIM_SIM=verilator; the whole block
+# by default, a unit with GATESIM_TOP=abt_regs; not part of CI
 GATESIM_TOP ?= abt_tmu
 GATESIM_NETLIST ?= $(BUILD)/synth/$(GATESIM_TOP)/results/asap7/$(GATESIM_TOP)/base/1_2_yosys.v
 GATESIM_BUILD ?= $(BUILD)/gatesim/$(GATESIM_TOP)
 # Cycles of rst_n sampled low in the reset check, the specification's minimum
 GATESIM_RESET_CYCLES ?= 1
+GATESIM_SIM ?= icarus
+# Random starts of the Verilator reset check, after the all-zero and all-one starts
+GATESIM_SEEDS ?= 4
+# keep or drop the cell models' specify blocks
+GATESIM_SPECIFY ?= keep
+# Seconds per reset-check step and for the whole cocotb test
+GATESIM_TIMEOUT ?= 14400
+# Address-space limit per reset-check step in GB, none when 0
+GATESIM_MEMORY ?= 0
+GATESIM_JOBS ?= 4
 GATESIM_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -22,10 +32,16 @@ GATESIM_TEST_abt_utlb = --top abt_utlb_flat --bench abt_utlb_tb \
 .PHONY: gatesim
 
 gatesim: $(PYTHON)
+	@case "$(GATESIM_SIM)" in icarus|verilator) ;; *) echo "gatesim: GATESIM_SIM must be icarus or verilator"; exit 1;; esac
 	@test -f $(GATESIM_NETLIST) || { echo "gatesim: missing netlist $(GATESIM_NETLIST) (make synth SYNTH_TOP=$(GATESIM_TOP))"; exit 1; }
 	@test -n "$(filter-out %/empty.v,$(GATESIM_CELLS))" || { echo "gatesim: no ASAP7 cell models under $(FLOW_HOME)"; exit 1; }
 	python3 dv/gatesim/reset_check.py --netlist $(GATESIM_NETLIST) --unit $(GATESIM_TOP) \
-	  --build $(GATESIM_BUILD)/reset --cells $(GATESIM_CELLS) --reset-cycles $(GATESIM_RESET_CYCLES)
-	$(if $(GATESIM_TEST_$(GATESIM_TOP)),$(PYTHON) dv/gatesim/run_cocotb.py \
-	  --netlist $(GATESIM_NETLIST) --build $(GATESIM_BUILD)/test --cells $(GATESIM_CELLS) \
-	  $(GATESIM_TEST_$(GATESIM_TOP)))
+	  --build $(GATESIM_BUILD)/$(GATESIM_SIM)/reset --cells $(GATESIM_CELLS) --reset-cycles $(GATESIM_RESET_CYCLES) \
+	  --simulator $(GATESIM_SIM) --seeds $(GATESIM_SEEDS) --specify $(GATESIM_SPECIFY) \
+	  --timeout $(GATESIM_TIMEOUT) --memory $(GATESIM_MEMORY) --jobs $(GATESIM_JOBS)
+	$(if $(GATESIM_TEST_$(GATESIM_TOP)),timeout -k 30 $(GATESIM_TIMEOUT) $(PYTHON) dv/gatesim/run_cocotb.py \
+	  --netlist $(GATESIM_NETLIST) --build $(GATESIM_BUILD)/$(GATESIM_SIM)/test --cells $(GATESIM_CELLS) \
+	  --simulator $(GATESIM_SIM) --specify $(GATESIM_SPECIFY) \
+	  $(GATESIM_TEST_$(GATESIM_TOP)) || { status=$$?; \
+	  test $$status -ne 124 || echo "gatesim: test timed out after $(GATESIM_TIMEOUT) s (GATESIM_TIMEOUT)"; \
+	  exit $$status; })

@@ -1,24 +1,14 @@
 #!/usr/bin/env python3
-"""Runs a cocotb test module on a gate-level netlist in Icarus Verilog."""
+"""Runs a cocotb test module on a gate-level netlist in Icarus Verilog or Verilator."""
 import argparse
-import re
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+from gatesim_common import SIMULATORS, check_models, fail, macro_models, netlist_ports, strip_specify
+
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-
-
-def fail(message):
-    sys.exit(f"gatesim: {message}")
-
-
-def netlist_ports(text, top):
-    body = re.search(rf"^module {re.escape(top)}\s*\(.*?^endmodule", text, re.S | re.M)
-    if not body:
-        fail(f"no module {top} in the netlist")
-    return re.findall(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):0\]\s+)?(\w+)\s*;", body[0], re.M)
 
 
 def wrapper(bench, top, ports, renames, tied):
@@ -55,6 +45,9 @@ def main():
     parser.add_argument("--build", required=True, type=Path)
     parser.add_argument("--cells", required=True, nargs="+", type=Path)
     parser.add_argument("--seed", default="12345")
+    parser.add_argument("--simulator", choices=SIMULATORS, default="icarus")
+    parser.add_argument("--specify", choices=("keep", "drop"), default="keep", help="cell models' specify blocks")
+    parser.add_argument("--opt", default="-O0", help="C++ optimization of the Verilator model")
     args = parser.parse_args()
 
     if not args.netlist.is_file():
@@ -63,10 +56,13 @@ def main():
     args.netlist, args.build, args.tests = (path.resolve() for path in (args.netlist, args.build, args.tests))
     args.cells = [path.resolve() for path in args.cells]
     text = args.netlist.read_text()
-    models = [path for path in sorted(HERE.glob("fake*.v")) if re.search(rf"^\s*{path.stem}\s", text, re.M)]
+    models = macro_models(text)
+    check_models(text, models + args.cells)
+    args.build.mkdir(parents=True, exist_ok=True)
+    if args.specify == "drop":
+        args.cells = strip_specify(args.cells, args.build / "cells")
     sources = [args.netlist] + models + args.cells
     toplevel = args.top
-    args.build.mkdir(parents=True, exist_ok=True)
     if args.bench and args.bench != args.top:
         renames = [tuple(item.split("=", 1)) for item in args.rename]
         bench = args.build / f"{args.bench}.v"
@@ -76,16 +72,45 @@ def main():
 
     for path in (args.tests, ROOT / "dv" / "tb"):
         sys.path.insert(0, str(path))
-    from cocotb_tools.runner import get_runner
+    from cocotb_tools.runner import Verilator, get_runner
 
-    runner = get_runner("icarus")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=args.build,
-        timescale=("1ns", "1ps"),
-        log_file=args.build / "build.log",
-    )
+    build_args = []
+    plusargs = []
+    if args.simulator == "verilator":
+
+        class GateRunner(Verilator):
+            def _build_command(self):
+                commands = super()._build_command()
+                if commands[-1][0] != "make" or "--public-flat-rw" not in commands[0]:
+                    fail(f"unexpected model build commands {commands}")
+                # Every net public keeps every cell's wires apart in the model
+                # and took Verilator past 1.5 GB on a 25,000-cell unit. The tests
+                # drive and read only the ports of the top level.
+                commands[0][commands[0].index("--public-flat-rw") : commands[0].index("--public-flat-rw") + 1] = [
+                    "--public-depth",
+                    "1",
+                ]
+                commands[-1] += [f"{level}={args.opt}" for level in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
+                return commands
+
+        runner = GateRunner()
+        # Flops and RAM words start from values drawn by the seed, as Verilator has no X
+        build_args = ["--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+        build_args += ["-Wno-SPECIFYIGN"]
+        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+    else:
+        runner = get_runner("icarus")
+    try:
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=args.build,
+            build_args=build_args,
+            timescale=("1ns", "1ps"),
+            log_file=args.build / "build.log",
+        )
+    except Exception as error:
+        fail(f"{args.simulator} build failed ({str(error).splitlines()[0] if str(error) else 'no message'}), see {args.build / 'build.log'}")
     xml = args.build / "results.xml"
     xml.unlink(missing_ok=True)
     runner.test(
@@ -96,6 +121,7 @@ def main():
         test_dir=args.build,
         results_xml=str(xml),
         seed=args.seed,
+        plusargs=plusargs,
         log_file=args.build / "test.log",
     )
     if not xml.is_file():
