@@ -11,6 +11,9 @@ GATESIM_SIM ?= icarus
 GATESIM_SEEDS ?= 4
 # keep or drop the cell models' specify blocks
 GATESIM_SPECIFY ?= keep
+# 1 replaces every cell instance by the gates of its model before simulation
+GATESIM_INLINE ?= 0
+GATESIM_INPUT = $(if $(filter 1,$(GATESIM_INLINE)),$(GATESIM_BUILD)/inline/$(GATESIM_TOP).v,$(GATESIM_NETLIST))
 # Seconds per reset-check step and for the whole cocotb test
 GATESIM_TIMEOUT ?= 14400
 # Address-space limit per reset-check step in GB, none when 0
@@ -35,12 +38,14 @@ gatesim: $(PYTHON)
 	@case "$(GATESIM_SIM)" in icarus|verilator) ;; *) echo "gatesim: GATESIM_SIM must be icarus or verilator"; exit 1;; esac
 	@test -f $(GATESIM_NETLIST) || { echo "gatesim: missing netlist $(GATESIM_NETLIST) (make synth SYNTH_TOP=$(GATESIM_TOP))"; exit 1; }
 	@test -n "$(filter-out %/empty.v,$(GATESIM_CELLS))" || { echo "gatesim: no ASAP7 cell models under $(FLOW_HOME)"; exit 1; }
-	python3 dv/gatesim/reset_check.py --netlist $(GATESIM_NETLIST) --unit $(GATESIM_TOP) \
+	$(if $(filter 1,$(GATESIM_INLINE)),mkdir -p $(GATESIM_BUILD)/inline && python3 dv/gatesim/inline_cells.py \
+	  --netlist $(GATESIM_NETLIST) --out $(GATESIM_INPUT) $(filter-out %/empty.v,$(GATESIM_CELLS)))
+	python3 dv/gatesim/reset_check.py --netlist $(GATESIM_INPUT) --unit $(GATESIM_TOP) \
 	  --build $(GATESIM_BUILD)/$(GATESIM_SIM)/reset --cells $(GATESIM_CELLS) --reset-cycles $(GATESIM_RESET_CYCLES) \
 	  --simulator $(GATESIM_SIM) --seeds $(GATESIM_SEEDS) --specify $(GATESIM_SPECIFY) \
 	  --timeout $(GATESIM_TIMEOUT) --memory $(GATESIM_MEMORY) --jobs $(GATESIM_JOBS)
 	$(if $(GATESIM_TEST_$(GATESIM_TOP)),timeout -k 30 $(GATESIM_TIMEOUT) $(PYTHON) dv/gatesim/run_cocotb.py \
-	  --netlist $(GATESIM_NETLIST) --build $(GATESIM_BUILD)/$(GATESIM_SIM)/test --cells $(GATESIM_CELLS) \
+	  --netlist $(GATESIM_INPUT) --build $(GATESIM_BUILD)/$(GATESIM_SIM)/test --cells $(GATESIM_CELLS) \
 	  --simulator $(GATESIM_SIM) --specify $(GATESIM_SPECIFY) \
 	  $(GATESIM_TEST_$(GATESIM_TOP)) || { status=$$?; \
 	  test $$status -ne 124 || echo "gatesim: test timed out after $(GATESIM_TIMEOUT) s (GATESIM_TIMEOUT)"; \

@@ -63,6 +63,9 @@ def main():
         args.cells = strip_specify(args.cells, args.build / "cells")
     sources = [args.netlist] + models + args.cells
     toplevel = args.top
+    if args.simulator == "verilator" and not args.bench:
+        # Only the top level is public in Verilator, so the netlist goes one level down
+        args.bench = f"{args.top}_ports"
     if args.bench and args.bench != args.top:
         renames = [tuple(item.split("=", 1)) for item in args.rename]
         bench = args.build / f"{args.bench}.v"
