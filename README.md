@@ -123,7 +123,7 @@ Coverage and proofs:
 | RTL line coverage over the whole suite, checkers excluded | 90% | 97.43% | make coverage |
 | RTL branch coverage over the whole suite, checkers excluded | 90% | 96.31% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
-| SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 4,545 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
+| SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
 | Murphi models, each within five minutes | pass | all four runs pass: line protocol 1,221,828 states in 28 s, tag pipeline with the update register and the miss table's idle flag 865,125 states in 195 s, the same with a texel cache invalidate 476,103 states in 62 s, and with a sub-pass that allocates and waits while its PENDING line's state flips 187,598 states in 31 s; with the old clear condition the last run fails after 4 steps | make model |
 | Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29) | make mutants |
 
@@ -309,14 +309,13 @@ so CI runs them without failing on them. No test is listed there now.
 - Layouts exist for eighteen tops (see Layout). Units whose RTL changed in this release have none or only sub-modules, and `abt_tag` and `abt_data` have no layout top at all. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036, buffers inserted by the placer's repair could not be legalized) in its first attempt, and no second attempt has been made.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
-- Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 4,545 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
+- Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 7,647 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
 - The Murphi tag pipeline model checks the texel cache invalidate at 4 sub-passes a run, and a sub-pass that allocates and then waits in the tag stage with a state flip under its PENDING line at 3, not 5, to stay within five minutes. In the invalidate runs every allocation writes its FIFO entry in the same clock, and in the flip run the data store waits for the fill rather than refetching the line (`model/README.rst`).
 - A line whose walk faulted and whose tag parity then goes bad goes to the refetch entry, which closes it with the data flag, so its quads return DATA_ERROR and the case counts REFETCH (as the specification now says). Only a double-bit error or a bad state leads to a refetch that fetches.
-- Both SECDED copies of a fill entry's slot failing at once is outside the specification's fault model. So are two faults in one refetch at once: a refetch entry whose own word is uncorrectable closes its line with the data flag and sends no PENDING, so a state flip in the cycle that ERROR lands still holds the data store's head, and a fill that closes with the data flag while a bad-state refetch still waits for the slot ends that refetch's watch before its PENDING.
+- Both SECDED copies of a fill entry's slot failing at once is outside the specification's fault model. So is a refetch entry whose request word and its second copy of the slot are both uncorrectable at once: the entry then knows no slot to close, sends no update, and the data store's head waits for it forever.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
 - The injection tests find lines, FIFO entries, miss entries, TLB entries, counters and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR. cocotb keeps only the last write to a handle in a time step, so every injection helper composes the flips of one handle in one time step before it writes.
-- The split-pass window tests (`top:test_update_window:test_split_pass_invalidate` and `test_split_pass_own_clear`) accept either order of the two sub-passes, as the specification allows, but in all 54 of their cases this RTL looked up the line's sub-pass first, so the branch in which the locked sub-pass goes first has not been seen to run.
-- `top:test_ecc_rate:test_anisotropic_recovery` runs its stream three times, each after a reset. The runs without errors and with one error end at the measured warp's last result, so the warps still in flight then are not checked in those two runs. The run with two errors drains and checks every warp.
+- The split-pass window tests (`top:test_update_window:test_split_pass_invalidate` and `test_split_pass_own_clear`) accept either order of the two sub-passes, as the specification allows, and in all 54 of their cases this RTL looked up the line's own sub-pass first. `test_split_pass_locked_first` reaches the other order by putting the new line of the locked set on lanes 0 and 1, and checks from the ports that it was taken. That stimulus depends on this RTL looking up the lanes-0-and-1 line first, which the specification does not require, so a design that changes the order would fail the test with a message naming the order.
 - In `top:test_clear_point:test_refetch_watch_ends_on_close` the refetch's AR leaves about 110 cycles after detection, right after its PENDING leaves the miss table's output register behind a run of 128 READYs, while the specification says the refetch goes out on the cycle after detection. No test asserts that timing, and the recovery figures above include the delay where it occurs.
 - The descriptor prefetch drops a hint equal to the last one it queued, even when that one has left the queue, which costs a prefetch but never a wrong result.
 - The mutant draw treats `rewind` as data rather than control, may draw a line inside a reset branch, and draws only from `rtl/units`.
