@@ -17,9 +17,11 @@ from tmu_env.inject import (
     CNT_DATA_SBE,
     CNT_REFETCH,
     RECOVERY_LIMIT,
+    REFETCH_AR_LATENCY,
     REFETCH_ID,
     TIMING,
     RateInjector,
+    RefetchWatch,
     counters,
     store_word,
 )
@@ -257,27 +259,46 @@ def refetch_lines(env):
     return lines
 
 
-def recoveries(env, warps, ar_mark=0, completed_mark=0):
+def port_detections(env, pairs, ar_mark=0):
+    """Detection cycles of the refetch ARs logged since ar_mark, counted as the L2 model counts its AR cycles.
+
+    pairs holds (detection, AR cycle, address) from the rewind probe and the port, which are
+    sampled at falling edges. The L2 model stamps its AR log one edge later or at the same
+    edge, so the offset between the two AR cycles is taken from the ARs themselves and must be
+    one and the same for all of them.
+    """
+    logged = [(cycle, addr) for cycle, arid, addr, _ in env.memory.ar_log[ar_mark:] if arid == REFETCH_ID]
+    assert [addr for _, addr in logged] == [addr for _, _, addr in pairs], (
+        f"refetch ARs logged {[(cycle, hex(addr)) for cycle, addr in logged]} against those seen with the probe"
+        f" {[(ar, hex(addr)) for _, ar, addr in pairs]}"
+    )
+    offsets = {cycle - ar for (cycle, _), (_, ar, _) in zip(logged, pairs)}
+    assert len(offsets) <= 1, f"the AR log and the port watch differ by {sorted(offsets)} cycles"
+    return [(cycle - (ar - detection), cycle - ar) for (cycle, _), (detection, ar, _) in zip(logged, pairs)]
+
+
+def recoveries(env, warps, pairs, ar_mark=0, completed_mark=0):
     """One (detection cycle, warp number, cycles to the warp's last result) per refetch.
 
-    Detection is the cycle before the refetch AR, and the affected warp is the warp of
-    the first quad in result order that uses the line and returns after the refetch data.
-    The marks leave out the AR and completion logs of earlier runs in the same simulation.
+    Detection is the cycle in which the rewind probe was high, which is REFETCH_AR_LATENCY
+    cycles before the refetch AR unless the refetch was held. The affected warp is the warp of
+    the first quad in result order that uses the line and returns after the refetch data. The
+    marks leave out the AR and completion logs of earlier runs in the same simulation.
     """
     owner = {id(beat): number for number, beats in enumerate(warps) for beat in beats}
     returned = sorted(
         (beat for beats in warps for beat in beats if getattr(beat, "result", None) is not None),
         key=lambda beat: beat.result.cycle,
     )
+    detections = port_detections(env, pairs, ar_mark)
     out = []
-    for cycle, arid, addr, _ in env.memory.ar_log[ar_mark:]:
-        if arid != REFETCH_ID:
-            continue
+    refetches = [(cycle, addr) for cycle, arid, addr, _ in env.memory.ar_log[ar_mark:] if arid == REFETCH_ID]
+    for (cycle, addr), (detection, _) in zip(refetches, detections):
         done = min(
             (
                 end
                 for end, done_id, done_addr, _ in env.memory.completed[completed_mark:]
-                if done_id == arid and done_addr == addr and end > cycle
+                if done_id == REFETCH_ID and done_addr == addr and end > cycle
             ),
             default=None,
         )
@@ -286,10 +307,31 @@ def recoveries(env, warps, ar_mark=0, completed_mark=0):
         users = [beat for beat in returned if beat.result.cycle > done and va in (beat.prediction.lines or ())]
         assert users, f"no quad returned on line VA {va:#x} after its refetch at cycle {cycle}"
         number = owner[id(users[0])]
-        detection = cycle - 1
         last = max(beat.result.cycle for beat in warps[number])
         out.append((detection, number, last - detection + 1))
     return out
+
+
+def held_refetches(env, pairs, ar_mark=0, completed_mark=0):
+    """(detection, AR cycle, latency, cause) of every refetch AR not taken REFETCH_AR_LATENCY cycles after its detection.
+
+    The only cause these runs can give is a refetch entry still busy with the previous refetch,
+    which is taken as busy up to the last R beat of that refetch. Any other case has cause None.
+    """
+    detections = port_detections(env, pairs, ar_mark)
+    refetches = [(cycle, addr) for cycle, arid, addr, _ in env.memory.ar_log[ar_mark:] if arid == REFETCH_ID]
+    ends = [end for end, arid, _, _ in env.memory.completed[completed_mark:] if arid == REFETCH_ID]
+    held = []
+    for number, ((cycle, addr), (detection, _)) in enumerate(zip(refetches, detections)):
+        latency = cycle - detection
+        if latency == REFETCH_AR_LATENCY:
+            continue
+        cause = None
+        if number > 0 and latency > REFETCH_AR_LATENCY and refetches[number - 1][0] < detection <= ends[number - 1]:
+            previous, end = refetches[number - 1], ends[number - 1]
+            cause = f"refetch entry busy with the refetch of PA {previous[1]:#x} (AR {previous[0]}, last beat {end})"
+        held.append((detection, cycle, latency, cause))
+    return held
 
 
 def in_flight(warps, cycle):
@@ -324,6 +366,8 @@ async def test_data_error_rate(dut):
     injector = CountingInjector(dut, 207, env.clock)
     landing = LandingInjector(dut, injector)
     cocotb.start_soon(landing.run())
+    refetch_watch = RefetchWatch(env)
+    refetch_watch.start()
     fresh = list(range((desc.width // 8) * (desc.height // 4)))
     rng.shuffle(fresh)
     seen = set()
@@ -375,7 +419,10 @@ async def test_data_error_rate(dut):
     # DATA_SBE, DATA_DBE and REFETCH are checked against the injections below, and no other counter may move
     sbe, dbe, refetch = await counters(env, CNT_DATA_SBE, CNT_DATA_DBE, CNT_REFETCH)
     await check_error_counters(env, {CNT_DATA_SBE: sbe, CNT_DATA_DBE: dbe, CNT_REFETCH: refetch}, "streaming run:")
-    times = recoveries(env, warps)
+    pairs = refetch_watch.pairs()
+    times = recoveries(env, warps, pairs)
+    held = held_refetches(env, pairs)
+    latencies = sorted({ar - detection for detection, ar, _ in pairs})
     worst = max((time for _, _, time in times), default=0)
     loads = [in_flight(warps, detection) for detection, _, _ in times]
     first = min(beats[0].accepted_cycle for beats in warps) + 1
@@ -394,6 +441,7 @@ async def test_data_error_rate(dut):
         f" a word whose double-bit error is still unfound, is not injected)"
     )
     dut._log.info(f"recoveries (detection, warp, cycles): {times}")
+    dut._log.info(f"refetch AR latencies seen {latencies}, held refetches (detection, AR, latency, cause): {held}")
     refetched = {env.line_va(addr) for _, arid, addr, _ in env.memory.ar_log if arid == REFETCH_ID}
     by_line = {}
     for event in injector.events:
@@ -427,6 +475,7 @@ async def test_data_error_rate(dut):
     )
     dut._log.info(f"METRIC max_error_recovery_from_detection={worst} ({len(times)} detections, limit {RECOVERY_LIMIT})")
     print(f"METRIC max_error_recovery_from_detection={worst}")
+    print(f"METRIC held_refetch_ars={len(held)}")
     print(f"METRIC detected_double_bit_errors={dbe}")
     print(f"METRIC error_rate_word_reads={injector.draws}")
     assert (injector.single, injector.double) == (SINGLE_RATE, DOUBLE_RATE)
@@ -441,6 +490,8 @@ async def test_data_error_rate(dut):
     assert sbe > 0 or singles == 0, f"DATA_SBE {sbe} with {singles} single-bit errors injected"
     assert refetch == dbe, f"REFETCH {refetch}, DATA_DBE {dbe}: every detection here must refetch its line"
     assert len(times) == refetch, f"{len(times)} refetch ARs, REFETCH counts {refetch}"
+    unexplained = [entry for entry in held if entry[3] is None]
+    assert not unexplained, f"refetch ARs held with no cause seen (detection, AR, latency, cause): {unexplained}"
     assert not early, f"errors detected before every slot was filled (detection, warp): {early}"
     assert not idle, f"the shader left a request credit idle while an affected warp was measured: {idle}"
     assert worst <= RECOVERY_LIMIT, f"an affected warp took {worst} cycles from detection"
@@ -477,6 +528,7 @@ class AnisotropicRun:
 
     def __init__(self, name, beats):
         self.name = name
+        self.held = []
         # beats of the measured warp whose first line takes a double-bit error as it lands
         self.beats = beats
         self.start = 0
@@ -498,12 +550,13 @@ class AnisotropicRun:
         return ars, results
 
 
-async def anisotropic_run(env, desc, run, limit=400000):
+async def anisotropic_run(env, desc, run, watch, limit=400000):
     """Runs the stream until every warp has sent its last result, timing the measured warp on the way."""
     store = StepDataStore(env.dut)
     run.start = await restart(env)
     ar_mark = len(env.memory.ar_log)
     completed_mark = len(env.memory.completed)
+    watch_marks = watch.marks()
     checked_mark = env.scoreboard.checked
     warm, run.warps = anisotropic_stream(desc)
     # the lines of the shared quads are brought in first, so the stream runs on resident lines
@@ -537,7 +590,9 @@ async def anisotropic_run(env, desc, run, limit=400000):
         for beat in beats
         if getattr(beat, "result", None) is not None
     )
-    run.times = recoveries(env, run.warps, ar_mark, completed_mark)
+    pairs = watch.pairs(watch_marks)
+    run.times = recoveries(env, run.warps, pairs, ar_mark, completed_mark)
+    run.held = held_refetches(env, pairs, ar_mark, completed_mark)
     run.loads = [in_flight(run.warps, detection) for detection, _, _ in run.times]
     count = len(run.beats)
     # each target line fails on its first read only, because its refetch lands clean
@@ -564,10 +619,13 @@ async def test_anisotropic_recovery(dut):
     clean = AnisotropicRun("run without errors", [])
     one = AnisotropicRun("run with one error", [0])
     two = AnisotropicRun("run with two errors", [0, 4])
+    watch = RefetchWatch(env)
+    watch.start()
     for run in (clean, one, two):
-        await anisotropic_run(env, desc, run)
+        await anisotropic_run(env, desc, run, watch)
         dut._log.info(
-            f"{run.name}: detections (cycle, warp, cycles) {run.times}, warps in flight at detection {run.loads},"
+            f"{run.name}: detections (cycle, warp, cycles) {run.times}, held refetches (detection, AR, latency,"
+            f" cause) {run.held}, warps in flight at detection {run.loads},"
             f" last result of the measured warp {run.end} cycles after the reset,"
             f" last result of the run {run.results[-1][0]}, {run.checked} results checked"
         )
@@ -605,6 +663,8 @@ async def test_anisotropic_recovery(dut):
     for run in (one, two):
         owners = [owner for _, owner, _ in run.times]
         assert owners == [MEASURED_WARP] * len(run.beats), f"{run.name}: detections {run.times}"
+    unexplained = [(run.name, entry) for run in (one, two) for entry in run.held if entry[3] is None]
+    assert not unexplained, f"refetch ARs held with no cause seen (detection, AR, latency, cause): {unexplained}"
     loads = one.loads + two.loads
     assert min(loads) >= WARP_SLOTS - 1, f"warps in flight at the detections {loads}, the case needs every slot busy"
     assert added_one <= RECOVERY_LIMIT and added_two <= RECOVERY_LIMIT, (

@@ -1,4 +1,4 @@
-"""Refetch AR timing behind a run of completed fills, and two faults on the line of one refetch."""
+"""Refetch AR timing alone and behind a run of completed fills, and two faults on the line of one refetch."""
 import cocotb
 from cocotb.triggers import FallingEdge
 
@@ -12,6 +12,7 @@ from tmu_env.inject import (
     CNT_META_ERROR,
     CNT_REFETCH,
     CNT_STATE_PARITY,
+    REFETCH_AR_LATENCY,
     REFETCH_ID,
     DataStore,
     Line,
@@ -22,6 +23,7 @@ from tmu_env.inject import (
     handle_int,
     line_state,
     refetch_entry,
+    rewind_probe,
     texel_quad,
 )
 from tmu_env.memory import RESP_SLVERR
@@ -34,9 +36,6 @@ from tmu_env.timing import BurstGate
 
 INV_TEXEL_CACHE = 1
 INV_TLB = 4
-# The refetch AR must be taken in the cycle after detection. Two register stages are allowed on
-# top: the request leaves the data store from a register, and the AR port is driven from one.
-REFETCH_AR_BOUND = 2
 FILL_LATENCY = 20
 # a refetch that stays outstanding long enough for its entry's word to be hit while it waits
 REFETCH_LATENCY = 120
@@ -53,15 +52,17 @@ TWO_BITS = [4, 5]
 
 
 class PortWatch:
-    """Refetch AR handshakes and the first nonzero value of chosen error counters.
+    """Refetch AR handshakes, detections and the first nonzero value of chosen error counters.
 
-    Both are sampled at falling edges, so a handshake seen in cycle n is taken at the edge that
-    ends cycle n, and a count seen in cycle n was written at the edge that starts it.
+    All are sampled at falling edges, so a handshake seen in cycle n is taken at the edge that
+    ends cycle n, and a count seen in cycle n was written at the edge that starts it. A
+    detection is a cycle with the data store's rewind probe high.
     """
 
     def __init__(self, env, counters):
         self.env = env
         self.refetch_ars = []
+        self.detections = []
         self.first = dict.fromkeys(counters)
         self.listeners = []
         self.running = True
@@ -70,9 +71,12 @@ class PortWatch:
     async def run(self):
         dut = self.env.dut
         flops = {index: error_counter_flop(dut, index) for index in self.first}
+        probe = rewind_probe(dut)
         while self.running:
             await FallingEdge(dut.clk)
             now = self.env.clock.now
+            if handle_int(probe) != 0:
+                self.detections.append(now)
             if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1 and handle_int(dut.m_axi_arid) == REFETCH_ID:
                 self.refetch_ars.append((now, handle_int(dut.m_axi_araddr)))
             for index, flop in flops.items():
@@ -134,20 +138,45 @@ async def resident_line(env, gate, idle, warp_id, quad):
     return Line(env, warp(warp_id, [quad])[0]), keys[0]
 
 
-# Refetch AR behind a run of READY updates
+# Refetch AR latency
+
+def refetch_latency(watch, line, counted=None):
+    """Problems with the single detection and refetch AR of one error in line, and the latency seen.
+
+    counted is the cycle in which DATA_DBE first read 1, which cannot come before the detection
+    that counted it.
+    """
+    problems = []
+    ars = [(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]
+    if len(watch.detections) != 1:
+        problems.append(f"detections in cycles {watch.detections}, expected one")
+    if [addr for _, addr in watch.refetch_ars] != [line.pa]:
+        problems.append(f"refetch AR {ars}, expected one to PA {line.pa:#x}")
+    if not watch.detections or not watch.refetch_ars:
+        return problems, None
+    detected, latency = watch.detections[0], watch.refetch_ars[0][0] - watch.detections[0]
+    if counted is not None and counted < detected:
+        problems.append(f"DATA_DBE first read 1 in cycle {counted}, before the detection in cycle {detected}")
+    if latency != REFETCH_AR_LATENCY:
+        problems.append(f"refetch AR taken {latency} cycles after the detection (cycle {watch.refetch_ars[0][0]}"
+                        f" against {detected}), expected exactly {REFETCH_AR_LATENCY}")
+    return problems, latency
+
 
 @cocotb.test()
 async def test_refetch_ar_after_detection(dut):
-    """A double-bit error found while 112 fills close on consecutive cycles: the refetch AR follows at once.
+    """A double-bit error found while 112 fills close on consecutive cycles, and one found on an idle block.
 
-    The traffic is that of the refetch watch test of the clear point tests, without the state
-    flip. Line D is resident with a double-bit error in every word, and 128 new lines are
-    allocated with their fills held, 16 ahead of D's quads in the footprint FIFO and 112 behind.
-    The L2 model sends every first beat and then the last beats on 128 consecutive cycles in FIFO
-    order. Detection is taken as the cycle in which DATA_DBE first reads 1, which can never come
-    before the head check that found the error. The refetch AR must be taken at most
-    REFETCH_AR_BOUND cycles after it, D's quads must return the model's data, DATA_DBE and
-    REFETCH must read 1 and every other counter 0.
+    The traffic of the first case is that of the refetch watch test of the clear point tests,
+    without the state flip. Line D is resident with a double-bit error in every word, and 128 new
+    lines are allocated with their fills held, 16 ahead of D's quads in the footprint FIFO and
+    112 behind. The L2 model sends every first beat and then the last beats on 128 consecutive
+    cycles in FIFO order, so fills close in every cycle from the detection to the refetch AR. In
+    the second case, with nothing else in flight, one quad reads a fresh resident line E with a
+    double-bit error in every word. In both cases the refetch AR must be taken exactly
+    REFETCH_AR_LATENCY cycles after the rewind probe shows the detection and go to the line's
+    recorded PA, the line's quads must return the model's data, DATA_DBE and REFETCH must read 1
+    and every other counter 0.
     """
     desc = Descriptor(fmt=RGBA8, width=1024, height=512)
     small = Descriptor(fmt=RGBA8, width=64, height=64)
@@ -200,28 +229,49 @@ async def test_refetch_ar_after_detection(dut):
     watch.running = False
 
     lasts = sorted(cycle for cycle, arid, addr, _ in memory.completed[start:] if arid < REFETCH_ID and addr in order)
-    detected = watch.first[CNT_DATA_DBE]
+    counted = watch.first[CNT_DATA_DBE]
     ars = watch.refetch_ars
+    detected = watch.detections[0] if watch.detections else None
     between = [cycle for cycle in lasts if detected is not None and ars and detected <= cycle <= ars[0][0]]
-    dut._log.info(f"last beats {lasts[0]} to {lasts[-1]}, DATA_DBE first read 1 in cycle {detected}, refetch AR"
-                  f" {[(cycle, hex(addr)) for cycle, addr in ars]}, {len(between)} fills closed in between")
+    dut._log.info(f"last beats {lasts[0]} to {lasts[-1]}, detections {watch.detections}, DATA_DBE first read 1 in"
+                  f" cycle {counted}, refetch AR {[(cycle, hex(addr)) for cycle, addr in ars]},"
+                  f" {len(between)} fills closed from the detection to the AR")
     assert len(lasts) == LINE_FILL_IDS and lasts[-1] - lasts[0] == LINE_FILL_IDS - 1, (
         f"the last beats of the {len(lasts)} fills did not come on consecutive cycles: {lasts[:4]} ... {lasts[-4:]}"
     )
-    assert detected is not None and detected < lasts[-1], (
-        f"DATA_DBE first read 1 in cycle {detected}, not before the last beat at {lasts[-1]}"
+    assert detected is not None and ars and lasts[0] < detected and ars[0][0] < lasts[-1], (
+        f"detection in cycle {detected} and refetch AR {ars[:1]} not inside the run of last beats"
+        f" {lasts[0]} to {lasts[-1]}"
     )
 
-    problems = await verdict(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, [])
+    problems, run_latency = refetch_latency(watch, line, counted)
+    problems += await verdict(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, [])
     d_status = statuses(d_warp)
     if d_status != [OK] * 8:
         problems.append(f"D's quads returned {d_status}")
-    if [addr for _, addr in ars] != [line.pa]:
-        problems.append(f"refetch AR {[(cycle, hex(addr)) for cycle, addr in ars]}, expected one to PA {line.pa:#x}")
-    elif ars[0][0] - detected > REFETCH_AR_BOUND:
-        problems.append(f"refetch AR taken {ars[0][0] - detected} cycles after DATA_DBE first read 1"
-                        f" (cycle {ars[0][0]} against {detected}), at most {REFETCH_AR_BOUND} allowed")
-    print(f"METRIC refetch_ar_after_detection={ars[0][0] - detected if ars and detected is not None else 'none'}")
+    problems = [f"behind the fill run: {problem}" for problem in problems]
+
+    # the same error on an idle block
+    await zero_counters(env)
+    quiet_quad = dict(texel_quad(small, 45, 29), desc=1)
+    quiet, _ = await resident_line(env, gate, count_snapshot(dut), 61, quiet_quad)
+    assert quiet.va != line.va and quiet.pa not in order, "line E is not a fresh line"
+    assert DataStore(dut).corrupt_line(quiet.data, [5, 44], **ALL_WORDS), "line E is not in the data store"
+    watch = PortWatch(env, [CNT_DATA_DBE])
+    e_warp = warp(60, [quiet_quad])
+    env.send_warp(e_warp)
+    await env.wait_done(20000)
+    watch.running = False
+    dut._log.info(f"idle block: detections {watch.detections}, DATA_DBE first read 1 in cycle"
+                  f" {watch.first[CNT_DATA_DBE]}, refetch AR {refetch_list(watch)}")
+    found, quiet_latency = refetch_latency(watch, quiet, watch.first[CNT_DATA_DBE])
+    found += await verdict(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, [])
+    if statuses(e_warp) != [OK] * len(e_warp):
+        found.append(f"E's quad returned {statuses(e_warp)}")
+    problems += [f"idle block: {problem}" for problem in found]
+
+    print(f"METRIC refetch_ar_latency_fill_run={run_latency}")
+    print(f"METRIC refetch_ar_latency_idle={quiet_latency}")
     assert not problems, " | ".join(problems)
     await env.finish()
 

@@ -29,6 +29,8 @@ CNT_REFETCH = 12
 CNT_META_ERROR = 13
 REFETCH_ID = 0x80
 RECOVERY_LIMIT = 600
+# cycles from detection to the refetch AR handshake, with the refetch entry free and ARREADY high
+REFETCH_AR_LATENCY = 5
 ALL_WORDS = dict(banks=range(BANKS), words=(0, 1))
 # the common conditions of the specification's performance targets
 TIMING = dict(latency=256, jitter=0, interleave=False, arready_chance=1.0, walk_latency=32, walk_jitter=0,
@@ -382,6 +384,65 @@ def flip_refetch_word(dut, bits):
 def flip_fill_entry(dut, entry, bits):
     """Flips bits of the slot reference of fill entry number entry (its ARID), which its R beats use."""
     flip(dut.u_miss.entry_ref_q[entry], bits, "miss_entry_error")
+
+
+def rewind_probe(dut):
+    """High in the cycle in which the data store's check stage decides to rewind (check_rewind of u_data)."""
+    return dut.u_data.check_rewind
+
+
+class RefetchWatch:
+    """Detections from the rewind probe and refetch AR handshakes from the port, sampled at falling edges.
+
+    A handshake seen in cycle n is taken at the edge that ends cycle n, so the latency of a
+    refetch is its AR cycle minus its detection cycle. Cycles in reset are skipped.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.detections = []
+        self.refetch_ars = []
+        self.unknown = []
+        self.running = False
+
+    async def run(self):
+        dut = self.env.dut
+        probe = rewind_probe(dut)
+        self.running = True
+        while self.running:
+            await FallingEdge(dut.clk)
+            if dut.rst_n.value != 1:
+                continue
+            now = self.env.clock.now
+            rewind = handle_int(probe)
+            if rewind is None:
+                self.unknown.append(now)
+            elif rewind:
+                self.detections.append(now)
+            if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1 and handle_int(dut.m_axi_arid) == REFETCH_ID:
+                self.refetch_ars.append((now, handle_int(dut.m_axi_araddr)))
+
+    def start(self):
+        return cocotb.start_soon(self.run())
+
+    def marks(self):
+        return len(self.detections), len(self.refetch_ars)
+
+    def pairs(self, marks=(0, 0)):
+        """(detection, AR cycle, AR address) of every refetch AR since the marks.
+
+        The data store reads nothing after a rewind until its refetch has started or closed, and
+        the refetch entry takes one request at a time, so detections and refetch ARs pair in order
+        as long as every detection fetches.
+        """
+        detections = self.detections[marks[0] :]
+        ars = self.refetch_ars[marks[1] :]
+        assert not self.unknown, f"the rewind probe was unknown in cycles {self.unknown[:8]}"
+        assert len(detections) == len(ars), (
+            f"{len(detections)} detections in cycles {detections[:16]} against {len(ars)} refetch ARs"
+            f" {[(cycle, hex(addr)) for cycle, addr in ars[:16]]}"
+        )
+        return [(detection, cycle, addr) for detection, (cycle, addr) in zip(detections, ars)]
 
 
 class RateInjector:
