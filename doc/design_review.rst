@@ -83,13 +83,15 @@ review of the registered line update.
        50 + 265 + 290 + 7 = 612 cycles from acceptance, over the 600-cycle
        target.
      - high
-     - The refetch goes out on the cycle after detection with the recorded
-       physical address, and the hit path stays near 45 cycles, for a
-       worst case of 587 cycles that the test measures.
-     - ``top:test_ecc:test_data_double_bit_resident`` passes.
-       ``top:test_ecc:test_data_double_bit_fill`` and
-       ``top:test_ecc_rate:test_data_error_rate`` fail, see the known issues
-       in ``dv/known_failures.txt``
+     - The refetch reads the recorded physical address, and its AR is taken
+       5 cycles after detection whatever other fills and line updates are in
+       flight. Only a busy refetch entry, a fill that owns the slot, a bad
+       recorded address or a low ARREADY can hold it. The hit path stays
+       near 45 cycles, and the test measures 591 cycles for the worst case.
+     - ``top:test_ecc:test_data_double_bit_resident``,
+       ``top:test_ecc:test_data_double_bit_fill``,
+       ``top:test_ecc_rate:test_data_error_rate``,
+       ``top:test_refetch_timing:test_refetch_ar_after_detection``
    * - DR-9
      - The refetch had to translate again. With a busy TLB and 8 walks
        outstanding it waited one or two walk times, for 546 to 802 cycles.

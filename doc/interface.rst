@@ -1988,9 +1988,27 @@ retires an entry only after all of its words passed the ECC check. On a
 double-bit error in any word of the head entry, or a bad state on one of its
 lines, the data store rewinds its read pointer to that entry and the line is
 refetched through the reserved miss entry (ARID 0x80) into the same slot, which
-rewrites the data, the state and its parity. The refetch goes out on the cycle
-after detection with the physical address recorded for the slot, without a
-walk. Every consumer of the line sees the refetched data.
+rewrites the data, the state and its parity. The refetch reads the physical
+address recorded for the slot, without a walk. Every consumer of the line sees
+the refetched data.
+
+Detection is the cycle in which the data store decides to rewind. The refetch
+AR handshake comes exactly 5 cycles later, so an error detected in cycle 100
+has its refetch AR taken at the end of cycle 105. In between, the request
+leaves the data store from a register, the refetch entry takes it, the slot's
+recorded address is read and the AR register is loaded. The latency holds
+whatever other line updates and fills are in flight, even with a fill closing
+in every cycle, as long as the refetch entry is free, the slot's recorded
+address is valid with good parity, no fill owns the slot and
+``m_axi_arready`` is high. The AR comes later when
+
+* the refetch entry is still busy with an earlier refetch, which it must close
+  before it takes the new request,
+* a fill still owns the slot (a bad state found while the line's fill is
+  outstanding), so the refetch waits for that fill to end,
+* the recorded address is invalid or has bad parity, so the refetch is
+  translated again as described below,
+* ``m_axi_arready`` is low, which holds the AR on the port.
 
 A slot's recorded physical address is marked invalid when the slot is
 allocated and valid when its fill's AR issues, and it is parity protected. For
@@ -2362,10 +2380,13 @@ time described after them:
   store detects the error to the sending of the warp's last result beat. The
   run must show at least 20 detected double-bit errors.
 
-Detection is not visible at the ports, so the streaming run takes the cycle
-before the handshake of the refetch AR (ARID 0x80) as the detection cycle,
-because the refetch goes out on the cycle after detection (see data store
-errors) and ``m_axi_arready`` is always high. The affected warp is the warp of
+Detection is not visible at the ports, so the streaming run takes as the
+detection cycle the fifth cycle before the handshake of the refetch AR (ARID
+0x80). That is the refetch latency given under data store errors, and it holds
+in this run because ``m_axi_arready`` is always high and every refetched line
+has a good recorded address. A refetch that waited for the refetch entry to
+finish an earlier refetch was detected earlier than that, and its warp's time
+is counted from that earlier detection. The affected warp is the warp of
 the first quad in result order that uses the refetched line and whose result
 is sent after the refetch's last R beat. The streaming time starts at the
 detection because a warp that waits behind 31 others cannot meet a fixed

@@ -525,20 +525,15 @@ A hang fails by the testbench's watchdog.
 Refetch timing and two faults in one refetch
 ============================================
 
-``test_refetch_timing`` measures when the refetch AR leaves behind a run of
-line fills that close on consecutive cycles, and puts a second fault on the
-line of a refetch. Detection is not visible at the ports, so the timing test
-takes the first cycle in which the DATA_DBE counter flop reads 1 (read
-through its hierarchy name). That count is made by the head check that found
-the error, so it can never come before the detection, and a late count only
-makes the check looser. The refetch AR handshake is watched on the port at
-falling edges, as is the counter.
-
-The specification puts the refetch AR in the cycle after detection. We allow
-two more cycles, one because the request leaves the data store from a
-register and one because the AR port is driven from a register, so the
-handshake must come at most two cycles after the cycle in which DATA_DBE first
-reads 1.
+``test_refetch_timing`` measures when the refetch AR leaves, on an idle block
+and behind a run of line fills that close on consecutive cycles, and puts a
+second fault on the line of a refetch. Detection is not visible at the ports,
+so the tests read it from the data store's rewind decision (``check_rewind`` of
+``u_data``), which the testbench's injection module gives as the rewind probe.
+The probe and the refetch AR handshake are both sampled at falling edges, and
+the specification's latency is the AR cycle minus the probe's cycle. The
+DATA_DBE counter flop is sampled too, and a count read before the probe's
+cycle would mean that the probe is wrong.
 
 The second fault is placed through the refetch entry's request word
 (``word_q`` of ``u_refetch`` in the miss table), a fill entry's slot reference
@@ -555,12 +550,16 @@ error handling table.
    * - Test
      - Case and expected outcome
    * - ``test_refetch_ar_after_detection``
-     - The traffic of ``test_refetch_watch_ends_on_close`` without the state
-       flip. D's double-bit error is found while the last beats of the 112
-       fills behind it arrive. The refetch AR must be taken at most two cycles
-       after DATA_DBE first reads 1 and go to D's recorded PA. D's quads must
-       return the model's data, DATA_DBE and REFETCH must read 1 and every
-       other counter 0.
+     - First the traffic of ``test_refetch_watch_ends_on_close`` without the
+       state flip. D's double-bit error is found while the last beats of the
+       112 fills behind it arrive, and fills close in every cycle from the
+       detection to the refetch AR. Then, with nothing else in flight, one
+       quad reads a fresh resident line E with a double-bit error in every
+       word. In both cases the probe must show one detection, the refetch AR
+       must be taken exactly the specification's refetch latency after it and
+       go to the line's recorded PA, the line's quads must return the model's
+       data, DATA_DBE and REFETCH must read 1 and every other counter 0. It
+       runs in about 3 s.
    * - ``test_refetch_word_lost_state_flip_on_close``
      - Each round reads a fresh resident line D, which has a double-bit error
        in every word, with one quad. Once the refetch AR is taken, two bits of
@@ -659,8 +658,9 @@ injected must read zero.
      - DATA_DBE and REFETCH 0, 1 and 2, every AR and result before the first
        refetch AR as in the run without errors, the measured warp's last
        result at most 600 cycles later than without errors, time from
-       detection reported, and every run drained with all 392 results
-       checked against the model
+       detection reported, every refetch AR at the refetch latency after its
+       detection unless the refetch entry was busy, and every run drained
+       with all 392 results checked against the model
      - ``top:test_ecc_rate:test_anisotropic_recovery``
 
 The streaming run sends 5,000 measured warps of bilinear and trilinear quads,
@@ -680,6 +680,15 @@ The run must show at least 20 detections, REFETCH must equal DATA_DBE and the
 number of refetch ARs, DATA_SBE must be nonzero and every other counter zero.
 Every result must match the model, and the worst time from detection to the
 affected warp's last result must be at most 600 cycles.
+
+Both recovery tests take every detection from the rewind probe and pair the
+detections with the refetch ARs in order. This works because the data store
+reads nothing after a rewind until its refetch has started, and the refetch
+entry takes one request at a time. A refetch AR that comes later than the
+refetch latency after its detection is reported. It must have waited for the
+refetch entry, so the previous refetch's last R beat must have come in or
+after the detection cycle, and the warp's time is counted from the probe's
+detection, not from the AR.
 
 The specification measures the streaming time with the shader keeping every
 warp slot in use. A slot whose credit comes back while another warp is being
