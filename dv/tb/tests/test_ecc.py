@@ -13,6 +13,7 @@ from tmu_env.inject import (
     CNT_DATA_SBE,
     CNT_REFETCH,
     RECOVERY_LIMIT,
+    REFETCH_AR_LATENCY,
     REFETCH_ID,
     TIMING,
     Line,
@@ -206,8 +207,9 @@ async def test_data_double_bit_busy_tlb(dut):
     answers = [cycle for cycle, _, vpn in env.mmu.response_log if vpn in busy_vpns]
     outstanding = sum(1 for cycle, _, _ in new_walks if cycle <= refetch_cycle)
     recovery = max(beat.result.cycle for beat in affected) - refetch_cycle
-    # detection is the cycle before the refetch AR, and both ends count, as in the streaming run
-    from_detection = recovery + 2
+    # detection comes REFETCH_AR_LATENCY cycles before the refetch AR, and both ends count, as in the
+    # streaming run
+    from_detection = recovery + REFETCH_AR_LATENCY + 1
     dut._log.info(
         f"METRIC dbe_busy_tlb_refetch_to_result={recovery} (refetch AR at {refetch_cycle}, {outstanding} walks"
         f" issued before it, walk answers {sorted(answers)}, warp latency {warp_latency(affected)},"
