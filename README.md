@@ -108,13 +108,19 @@ beside it. Targets are the customer's.
 | Worst error against the float64 equations, every format, N = 1 to 16 | 1 code UNORM8, 2 ULP FP16 | 0.31 of the bound | top:test_review:test_accuracy_every_probe_count |
 | Double-bit error on a line filled for the same warp, isolated warp, acceptance to last result | 600 cycles | 591 | top:test_ecc:test_data_double_bit_fill |
 | Double-bit error on a resident line, isolated warp | 600 cycles | 330 | top:test_ecc:test_data_double_bit_resident |
-| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 62 detections in 759,688 word reads, 558 cycles worst | top:test_ecc_rate:test_data_error_rate |
-| 16x anisotropic trilinear warps in every slot, errors in new lines of one warp, time added to that warp's last result against the same run without errors | 600 cycles | 261 (one error), 528 (two errors); from detection 1,305 and 1,572 | top:test_ecc_rate:test_anisotropic_recovery |
+| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 62 detections in 759,688 word reads, 562 cycles worst | top:test_ecc_rate:test_data_error_rate |
+| 16x anisotropic trilinear warps in every slot, errors in new lines of one warp, time added to that warp's last result against the same run without errors | 600 cycles | 260 (one error), 527 (two errors); from detection 1,309 and 1,576 | top:test_ecc_rate:test_anisotropic_recovery |
 | Miss, tag stage allocation to AR with a TLB hit | about 6 cycles | 4 | unit:miss:miss_latency |
 | Warp beat 0 to the AR of its first miss, at the ports | reported | 38 cycles | top:test_perf:test_miss_latency |
 | Line fills in flight, held by the L2 model until the figure is reached | 128 | exactly 128, ARIDs 0x00 to 0x7F | top:test_ordering:test_fills_outstanding |
 | Reset with every fill in flight, then clean traffic against the model | 128 | 128 fills and a refetch outstanding at the reset, every later result right | top:test_ordering:test_reset_many_fills |
 | Translation walks in flight, held by the MMU model | 8 | exactly 8 | top:test_memory:test_walks_outstanding |
+
+The streaming and directed figures count from detection, which the
+specification puts 5 cycles before the refetch AR. The tests take each
+detection from the data store itself and assert those 5 cycles on every
+refetch, in the streaming and anisotropic runs and behind a run of 128 fill
+completions (`top:test_refetch_timing:test_refetch_ar_after_detection`).
 
 Coverage and proofs:
 
@@ -316,6 +322,5 @@ so CI runs them without failing on them. No test is listed there now.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
 - The injection tests find lines, FIFO entries, miss entries, TLB entries, counters and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR. cocotb keeps only the last write to a handle in a time step, so every injection helper composes the flips of one handle in one time step before it writes.
 - The split-pass window tests (`top:test_update_window:test_split_pass_invalidate` and `test_split_pass_own_clear`) accept either order of the two sub-passes, as the specification allows, and in all 54 of their cases this RTL looked up the line's own sub-pass first. `test_split_pass_locked_first` reaches the other order by putting the new line of the locked set on lanes 0 and 1, and checks from the ports that it was taken. That stimulus depends on this RTL looking up the lanes-0-and-1 line first, which the specification does not require, so a design that changes the order would fail the test with a message naming the order.
-- In `top:test_clear_point:test_refetch_watch_ends_on_close` the refetch's AR leaves about 110 cycles after detection, right after its PENDING leaves the miss table's output register behind a run of 128 READYs, while the specification says the refetch goes out on the cycle after detection. No test asserts that timing, and the recovery figures above include the delay where it occurs.
 - The descriptor prefetch drops a hint equal to the last one it queued, even when that one has left the queue, which costs a prefetch but never a wrong result.
 - The mutant draw treats `rewind` as data rather than control, may draw a line inside a reset branch, and draws only from `rtl/units`.
