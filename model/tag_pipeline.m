@@ -1,4 +1,4 @@
--- TAG to footprint FIFO to DAT, one rule firing per clock
+-- TAG to footprint FIFO to DAT, with the miss table's update path, one rule firing per clock
 
 const
   NWAY: 2;
@@ -6,17 +6,19 @@ const
   NFILL: 2;        -- fill entries, entry NFILL is the refetch entry
   DEPTH: 4;        -- footprint FIFO entries
   NSUB: 5;         -- sub-passes per run
-  ERRS: 1;
+  ERRS: 1;         -- injected errors per run
   RETRIES: 2;
   INVALS: 0;       -- texel cache invalidates per run (1 in the invalidate run)
-  WAITS: 0;        -- sub-passes per run that allocate, then wait in the tag stage (1 in the invalidate run)
+  WAITS: 0;        -- sub-passes per run that allocate, then wait in the tag stage (1 in the wait run)
 
   -- rule variants, true is the rule as fixed
-  FIX_PEND_AT_DETECT: true;   -- line goes PENDING on the detecting edge
   FIX_EOQ_SIDE: true;         -- end-of-quad mark kept in the side array
   FIX_STALL_VIEW: true;       -- a stalled compare keeps its bypassed read
   FIX_BYPASS_KILL: true;      -- the bypass also carries the compare's kill marks
-  FIX_REFETCH_WATCH: true;    -- DAT waits for its refetch's PENDING to land
+  FIX_REFETCH_WATCH: true;    -- after a rewind the head waits for its refetch to start or close
+  FIX_WATCH_MARK: true;       -- a READY or ERROR ends the watch only after the refetch's PENDING
+  FIX_WATCH_FREE: true;       -- an ERROR with the data flag and no PENDING needs the refetch entry free first
+  FIX_RELEASE_ON_SEND: true;  -- a closed fill frees its slot as its ERROR leaves the held register
   EARLY_READY: true;          -- DAT reads a line whose READY is in the update register
   FIX_CLEAR_WAITS_UPD: true;  -- the clear point also waits for an empty update register
   FIX_CLEAR_MISS_IDLE: true;  -- the clear point waits for the miss table's idle flag, not line states
@@ -26,12 +28,18 @@ type
   Addr: scalarset(NA);
   Ent: 0..NFILL;
   FillEnt: 0..NFILL-1;
+  Beat: 0..NFILL+2;    -- none, the last beat of fill 0 or 1, a refetch beat, or a burst of another set
   Pos: 0..DEPTH-1;
   Count: 0..DEPTH;
   Sub: 0..NSUB;
   LState: enum { L_INV, L_PEND, L_READY, L_ERR };
   Status: enum { S_OK, S_BUS, S_DATA };
-  Err: enum { X_NONE, X_DBE, X_STATE, X_PAYLOAD, X_SLVERR, X_HIDE };
+  Err: enum { X_NONE, X_DBE, X_FLIP, X_PAYLOAD, X_SLVERR, X_FILL_LOST, X_REFETCH_LOST };
+  FState: enum { F_FREE, F_OUT, F_CLOSE, F_BUS };
+  RState: enum { R_FREE, R_OWNER, R_DATA0, R_DATA1, R_CLOSE };
+  EState: enum { E_IDLE, E_DECODE, E_SEND };
+  Read: enum { D_READY, D_ERR, D_BAD };
+  Phase: enum { P_NONE, P_TAKEN, P_SENT, P_LANDED };
 
   Data: record
     ok: boolean;
@@ -44,7 +52,7 @@ type
     par: boolean;
     kill: boolean;
     ref: Count;
-    own: Ent;
+    own: Ent;            -- entry whose update lands next
     data: Data;
     dbe: boolean;        -- stored words fail the check
   end;
@@ -64,16 +72,28 @@ type
     pbad: boolean;       -- payload double-bit error
   end;
 
+  Update: record
+    v: boolean;
+    w: Way;
+    st: LState;
+    f: Ent;
+    dflag: boolean;
+    g: boolean;          -- refetch round, checker only
+  end;
+
 var
   line: array [Way] of Line;
-  fill: array [Ent] of record busy: boolean; way: Way; end;
-  -- line state updates in the miss table's output register, landing next clock
-  upd: array [Way] of record v: boolean; st: LState; f: Ent; end;
+  -- miss table
+  fill: array [FillEnt] of record st: FState; way: Way; end;
+  rf: record st: RState; way: Way; lost: boolean; end;
+  eng: record st: EState; ent: Ent; end;           -- close engine
+  ph: record v: boolean; w: Way; end;              -- held PENDING
+  ch: record v: boolean; w: Way; f: Ent; g: boolean; end;   -- held close, ERROR with the data flag
+  upd: Update;         -- output register, lands on the line at the end of the next clock
+  midle: boolean;      -- registered flag: no fill or refetch entry busy
   -- texel cache invalidate
   ninval: 0..1;
   drain: boolean;
-  -- miss table's registered flag: no fill or refetch entry allocated
-  midle: boolean;
   -- tag stage
   t2v: boolean;
   t2a: Addr;
@@ -90,20 +110,23 @@ var
   rd: 0..1;            -- read pointer minus retire pointer
   -- data store
   d2v: boolean;
+  d2rd: Read;
   d2data: Data;
   d2dbe: boolean;
-  hbad: boolean;       -- bad state seen at the read pointer
-  rfq: boolean;        -- refetch request not yet taken
-  rfw: Way;
+  req: record v: boolean; w: Way; end;             -- refetch request register
   hretry: 0..RETRIES;
-  watch: boolean;      -- refetch started, its PENDING not yet seen
-  watchw: Way;
+  -- the head's watch; mark: the refetch's PENDING has passed the update register,
+  -- free: the refetch entry has been free in an earlier clock of the watch
+  wt: record v: boolean; w: Way; mark: boolean; free: boolean; end;
   qst: Status;
   -- stream and checker
   nsub: Sub;
   qin: Sub;
   qout: Sub;
   errs: 0..ERRS;
+  rphase: Phase;       -- the open refetch, from its request to its own close landing
+  rpw: Way;
+  rgen: boolean;       -- refetch round, flips with every request taken
 
 procedure Garbage(var x: Data);
 begin
@@ -122,6 +145,16 @@ begin
   undefine line[l].own;
 end;
 
+procedure NoUpdate(var u: Update);
+begin
+  u.v := false;
+  undefine u.w;
+  undefine u.st;
+  undefine u.f;
+  undefine u.dflag;
+  undefine u.g;
+end;
+
 procedure Init();
 begin
   for l: Way do
@@ -130,11 +163,22 @@ begin
     Garbage(line[l].data);
     line[l].dbe := false;
   endfor;
-  for e: Ent do fill[e].busy := false; undefine fill[e].way; endfor;
-  for w: Way do upd[w].v := false; undefine upd[w].st; undefine upd[w].f; endfor;
+  for f: FillEnt do fill[f].st := F_FREE; undefine fill[f].way; endfor;
+  rf.st := R_FREE;
+  undefine rf.way;
+  rf.lost := false;
+  eng.st := E_IDLE;
+  undefine eng.ent;
+  ph.v := false;
+  undefine ph.w;
+  ch.v := false;
+  undefine ch.w;
+  undefine ch.f;
+  undefine ch.g;
+  NoUpdate(upd);
+  midle := false;
   ninval := INVALS;
   drain := false;
-  midle := false;
   t2v := false;
   undefine t2a; undefine t2eoq; undefine t2q; undefine t2view;
   t2wait := false;
@@ -145,19 +189,24 @@ begin
   fcnt := 0;
   rd := 0;
   d2v := false;
+  undefine d2rd;
   undefine d2data;
   undefine d2dbe;
-  hbad := false;
-  rfq := false;
-  undefine rfw;
+  req.v := false;
+  undefine req.w;
   hretry := 0;
-  watch := false;
-  undefine watchw;
+  wt.v := false;
+  undefine wt.w;
+  wt.mark := false;
+  wt.free := false;
   qst := S_OK;
   nsub := 0;
   qin := 0;
   qout := 0;
   errs := ERRS;
+  rphase := P_NONE;
+  undefine rpw;
+  rgen := false;
 end;
 
 function Refs(l: Way): Count;
@@ -178,43 +227,75 @@ begin
   return S_OK;
 end;
 
-procedure Post(var u: array [Way] of record v: boolean; st: LState; f: Ent; end;
-               l: Way; st: LState; f: Ent);
+-- A fill's update for the slot is still to enter the update register
+function FillUpdateDue(w: Way): boolean;
 begin
-  assert !u[l].v "two updates of one line in one clock";
-  u[l].v := true;
-  u[l].st := st;
-  u[l].f := f;
+  for f: FillEnt do
+    if (fill[f].st = F_OUT | fill[f].st = F_CLOSE) & fill[f].way = w then return true; endif;
+  endfor;
+  return ch.v & ch.f != NFILL & ch.w = w;
 end;
 
-startstate "reset"
+-- The miss table's slot owner bit, which the refetch entry waits on
+function Owned(w: Way): boolean;
 begin
-  Init();
+  for f: FillEnt do
+    if (fill[f].st = F_OUT | fill[f].st = F_CLOSE) & fill[f].way = w then return true; endif;
+  endfor;
+  return FIX_RELEASE_ON_SEND & ch.v & ch.f != NFILL & ch.w = w;
+end;
+
+-- The victim choice only matters when both ways could be taken
+function TwoVictims(): boolean;
+begin
+  return t2v & !t2wait
+    & forall w: Way do line[w].ref = 0 & isundefined(line[w].own) endforall;
 end;
 
 -- One clock. The choices are the next sub-pass (none, or its line and end-of-quad
--- mark), which fills return, at most one injected error, and whether an allocating
--- sub-pass goes on waiting for its other line. A flip that hides a PENDING line is
--- injected only in the invalidate run, where the clear point could miss it.
-ruleset inv: boolean; ina: Addr; ineoq: boolean; fdone: 0..3;
-        rdone: boolean; x: Err; vpref: Way; hold: 0..WAITS do
-rule "clock"
-  (inv | !ineoq)
-  & (hold > 0 -> t2v & (t2wait | (nwait > 0 & !drain)))
-  & (x != X_HIDE | (INVALS > 0 & line[vpref].st = L_PEND & line[vpref].par))
+-- mark), which R beat arrives, at most one injected error, the victim or flipped way,
+-- and whether an allocating sub-pass goes on waiting for its other line.
+function Allowed(inv: boolean; beat: Beat; x: Err; vpref: Way; hold: 0..WAITS): boolean;
+begin
+  return (hold > 0 -> t2v & (t2wait | (nwait > 0 & !drain)))
   & (drain -> !inv)
-  & (inv -> nsub < NSUB & (ineoq | nsub < NSUB-1))
   & (x = X_NONE | errs > 0)
-  & (x != X_SLVERR | (fill[0].busy & (fdone = 1 | fdone = 3)))
-  & (rdone -> fill[NFILL].busy)
-  & (fdone = 0 | fdone = 2 | fill[0].busy)
-  & (fdone < 2 | fill[1].busy)
-==>
+  & (vpref = 0 | x = X_FLIP | TwoVictims())
+  & (beat = 0
+     | (beat <= NFILL & fill[beat-1].st = F_OUT)
+     | (beat = NFILL+1 & (rf.st = R_DATA0 | rf.st = R_DATA1))
+     | (beat = NFILL+2 & (ph.v | ch.v | eng.st = E_SEND)))
+  & (x != X_SLVERR | (beat > 0 & (beat <= NFILL | (rf.st = R_DATA1 & !rf.lost))))
+  & (x != X_FILL_LOST | (beat > 0 & beat <= NFILL))
+  & (x != X_REFETCH_LOST | ((rf.st = R_OWNER | rf.st = R_DATA0 | (rf.st = R_DATA1 & beat != NFILL+1))
+                             & !rf.lost))
+  & (x != X_FLIP | line[vpref].st != L_INV | t2v)
+  & (x != X_DBE | (fcnt > 0 & !req.v & !wt.v))
+  & (x != X_PAYLOAD | d2v);
+end;
+
+procedure Clock(inv: boolean; var ina: Addr; ineoq: boolean; beat: Beat;
+                x: Err; vpref: Way; hold: 0..WAITS);
 var
   nline: array [Way] of Line;
-  nfill: array [Ent] of record busy: boolean; way: Way; end;
-  nupd: array [Way] of record v: boolean; st: LState; f: Ent; end;
-  ready_now: boolean;
+  nfill: array [FillEnt] of record st: FState; way: Way; end;
+  nrf: record st: RState; way: Way; lost: boolean; end;
+  neng: record st: EState; ent: Ent; end;
+  nph: record v: boolean; w: Way; end;
+  nch: record v: boolean; w: Way; f: Ent; g: boolean; end;
+  nupd: Update;
+  nreq: record v: boolean; w: Way; end;
+  nwt: record v: boolean; w: Way; mark: boolean; free: boolean; end;
+  burst: boolean;
+  bw: Way;
+  bst: LState;
+  bf: Ent;
+  pend_taken: boolean;
+  close_taken: boolean;
+  has_update: boolean;
+  done: boolean;
+  found: boolean;
+  phase: Phase;
   view: array [Way] of View;
   hit: boolean;
   hw: Way;
@@ -228,85 +309,221 @@ var
   retire: boolean;
   rewind: boolean;
   d1go: boolean;
+  d1rd: Read;
+  seen: boolean;
+  closed: boolean;
+  lost_end: boolean;
   l: Way;
+  f: FillEnt;
   e: Entry;
   st: Status;
-  nfifo: array [Pos] of Entry;
-  nfcnt: Count;
   ncnt: Count;
 begin
-  -- DAT sees its refetch's PENDING on the line
-  if watch & line[watchw].st = L_PEND then
-    watch := false;
-    undefine watchw;
-  endif;
-
   nline := line;
   nfill := fill;
-  ncnt := fcnt;
+  nrf := rf;
+  neng := eng;
+  nph := ph;
+  nch := ch;
+  NoUpdate(nupd);
+  nreq := req;
+  nwt := wt;
+  phase := rphase;
 
-  -- a state bit flips on a PENDING line whose fill is still out
-  if x = X_HIDE then
-    errs := errs - 1;
-    nline[vpref].par := false;
+  -- update register lands
+  if upd.v then
+    assert !isundefined(line[upd.w].own) & line[upd.w].own = upd.f
+      "update lands on a line that was cleared or handed to another fill";
+    nline[upd.w].st := upd.st;
+    nline[upd.w].par := true;
+    -- an earlier refetch round's close leaves the slot with the refetch entry
+    if upd.st != L_PEND & (upd.f != NFILL | upd.g = rgen) then undefine nline[upd.w].own; endif;
+    if upd.f = NFILL & upd.g = rgen then
+      if upd.st = L_PEND then
+        rphase := P_LANDED;
+      else
+        assert rphase != P_SENT "refetch READY or ERROR reaches the tag stage ahead of its PENDING";
+        rphase := P_NONE;
+        undefine rpw;
+      endif;
+    endif;
   endif;
 
-  -- the update register lands on the lines at the end of this clock
-  for w: Way do
-    if upd[w].v then
-      assert !isundefined(line[w].own) & line[w].own = upd[w].f
-        "update lands on a line that was cleared or handed to another fill";
-      nline[w].st := upd[w].st;
-      nline[w].par := true;
-      if upd[w].st != L_PEND then undefine nline[w].own; endif;
-    endif;
-    nupd[w].v := false;
-    undefine nupd[w].st;
-    undefine nupd[w].f;
-  endfor;
-
-  -- fills and the refetch return their last beat; the data is written now and the
-  -- state follows from the update register, so the slot stays owned until then
-  for f: FillEnt do
-    if fill[f].busy & (fdone = f + 1 | fdone = 3) then
-      l := fill[f].way;
-      assert line[l].own = f "fill ends on a slot it does not own";
-      if x = X_SLVERR & f = 0 then
+  -- R beat: a fill's last beat writes the data and completes its burst, and a dropped
+  -- burst closes the fill with the data flag
+  burst := false;
+  undefine bw; undefine bst; undefine bf;
+  if beat > 0 & beat <= NFILL then
+    f := beat - 1;
+    l := fill[f].way;
+    assert line[l].own = f "fill ends on a slot it does not own";
+    if x = X_FILL_LOST then
+      errs := errs - 1;
+      nfill[f].st := F_CLOSE;
+    else
+      burst := true;
+      bw := l;
+      bf := f;
+      if x = X_SLVERR then
         errs := errs - 1;
-        Post(nupd, l, L_ERR, f);
+        bst := L_ERR;
         Garbage(nline[l].data);
+        nfill[f].st := F_BUS;
       else
-        Post(nupd, l, L_READY, f);
+        bst := L_READY;
         nline[l].data.ok := true;
         nline[l].data.a := line[l].tag;
+        nfill[f].st := F_FREE;
+      endif;
+      undefine nfill[f].way;
+      nline[l].dbe := false;
+    endif;
+  elsif beat = NFILL+2 then
+    -- a fill of another set takes the update path, and nothing here reads its update
+    burst := true;
+  elsif beat = NFILL+1 then
+    l := rf.way;
+    if rf.st = R_DATA0 then
+      -- first beat, which completes no burst
+      if !rf.lost then
+        assert line[l].own = NFILL "refetch writes a slot it does not own";
+        Garbage(nline[l].data);
+        nline[l].dbe := false;
+      endif;
+      nrf.st := R_DATA1;
+    elsif rf.lost then
+      nrf.st := R_CLOSE;
+    else
+      assert line[l].own = NFILL "refetch ends on a slot it does not own";
+      burst := true;
+      bw := l;
+      bf := NFILL;
+      if x = X_SLVERR then
+        errs := errs - 1;
+        bst := L_ERR;
+        Garbage(nline[l].data);
+        nrf.st := R_CLOSE;
+      else
+        bst := L_READY;
+        nline[l].data.ok := true;
+        nline[l].data.a := line[l].tag;
+        nrf.st := R_FREE;
+        undefine nrf.way;
       endif;
       nline[l].dbe := false;
-      nfill[f].busy := false;
-      undefine nfill[f].way;
     endif;
-  endfor;
-  if fill[NFILL].busy & rdone then
-    l := fill[NFILL].way;
-    assert line[l].own = NFILL "refetch ends on a slot it does not own";
-    Post(nupd, l, L_READY, NFILL);
-    nline[l].data.ok := true;
-    nline[l].data.a := line[l].tag;
-    nline[l].dbe := false;
-    nfill[NFILL].busy := false;
-    undefine nfill[NFILL].way;
   endif;
 
-  -- refetch entry takes a late request
-  if rfq then
-    assert !fill[NFILL].busy "second refetch while one is in flight";
-    nfill[NFILL].busy := true;
-    nfill[NFILL].way := rfw;
-    Post(nupd, rfw, L_PEND, NFILL);
-    Garbage(nline[rfw].data);
-    nline[rfw].dbe := false;
-    nline[rfw].own := NFILL;
-    rfq := false;
-    undefine rfw;
+  -- refetch entry: waits for the slot, then takes its PENDING at once. A lost request
+  -- word closes it once the slot is free, or before its AR.
+  pend_taken := false;
+  if x = X_REFETCH_LOST then
+    errs := errs - 1;
+    nrf.lost := true;
+  endif;
+  if rf.st = R_OWNER & !Owned(rf.way) then
+    nline[rf.way].own := NFILL;
+    if rf.lost then
+      nrf.st := R_CLOSE;
+    else
+      assert !ph.v "refetch PENDING not taken at once";
+      pend_taken := true;
+      nrf.st := R_DATA0;
+      rphase := P_SENT;
+    endif;
+  elsif rf.st = R_DATA0 & rf.lost & beat != NFILL+1 then
+    nrf.st := R_CLOSE;
+  endif;
+
+  -- close engine, the refetch first
+  close_taken := false;
+  if eng.st = E_IDLE then
+    found := false;
+    if rf.st = R_CLOSE then
+      found := true;
+      neng.ent := NFILL;
+    else
+      for g: FillEnt do
+        if !found & (fill[g].st = F_CLOSE | fill[g].st = F_BUS) then
+          found := true;
+          neng.ent := g;
+        endif;
+      endfor;
+    endif;
+    if found then neng.st := E_DECODE; endif;
+  elsif eng.st = E_DECODE then
+    neng.st := E_SEND;
+  else
+    if eng.ent = NFILL then
+      has_update := rf.lost;
+    else
+      has_update := fill[eng.ent].st = F_CLOSE;
+    endif;
+    done := !has_update | (!burst & !ph.v);
+    if has_update & done then
+      close_taken := true;
+    endif;
+    if done then
+      if eng.ent = NFILL then
+        nrf.st := R_FREE;
+        undefine nrf.way;
+        nrf.lost := false;
+      else
+        nfill[eng.ent].st := F_FREE;
+        undefine nfill[eng.ent].way;
+      endif;
+      neng.st := E_IDLE;
+      undefine neng.ent;
+    endif;
+  endif;
+
+  -- update path: a completed burst, else the held PENDING, else the held close
+  if burst then
+    if beat != NFILL+2 then
+      nupd.v := true;
+      nupd.w := bw;
+      nupd.st := bst;
+      nupd.f := bf;
+      nupd.dflag := false;
+      if bf = NFILL then nupd.g := rgen; endif;
+    endif;
+  elsif ph.v then
+    nupd.v := true;
+    nupd.w := ph.w;
+    nupd.st := L_PEND;
+    nupd.f := NFILL;
+    nupd.dflag := false;
+    nupd.g := rgen;
+    nph.v := false;
+    undefine nph.w;
+  elsif ch.v then
+    if ch.f = NFILL & ch.g = rgen & phase = P_TAKEN then
+      assert rf.st = R_FREE "refetch closing without PENDING is not free as its ERROR goes out";
+    endif;
+    nupd.v := true;
+    nupd.w := ch.w;
+    nupd.st := L_ERR;
+    nupd.f := ch.f;
+    nupd.dflag := true;
+    if ch.f = NFILL then nupd.g := ch.g; endif;
+    nch.v := false;
+    undefine nch.w;
+    undefine nch.f;
+    undefine nch.g;
+  endif;
+  if pend_taken then
+    nph.v := true;
+    nph.w := rf.way;
+  endif;
+  if close_taken then
+    nch.v := true;
+    nch.f := eng.ent;
+    if eng.ent = NFILL then
+      nch.w := rf.way;
+      nch.g := rgen;
+    else
+      nch.w := fill[eng.ent].way;
+    endif;
   endif;
 
   -- DAT check stage, holds entry 0
@@ -320,39 +537,23 @@ begin
       e.pbad := true;
       fifo[0].pbad := true;
     endif;
-    if d2dbe & !e.pbad & line[l].st = L_READY then
-      -- uncorrectable data, refetch into the same slot
+    if !e.pbad & (d2rd = D_BAD | (d2rd = D_READY & d2dbe)) then
       if hretry = RETRIES then
         retire := true;
         st := S_DATA;
       else
         hretry := hretry + 1;
         rewind := true;
-        if FIX_PEND_AT_DETECT then
-          assert !fill[NFILL].busy & !nfill[NFILL].busy "second refetch while one is in flight";
-          nfill[NFILL].busy := true;
-          nfill[NFILL].way := l;
-          Post(nupd, l, L_PEND, NFILL);
-          Garbage(nline[l].data);
-          nline[l].dbe := false;
-          nline[l].own := NFILL;
-          if FIX_REFETCH_WATCH then
-            watch := true;
-            watchw := l;
-          endif;
-        else
-          rfq := true;
-          rfw := l;
-        endif;
+        nreq.v := true;
+        nreq.w := l;
       endif;
     else
       retire := true;
       if e.pbad then
         st := S_DATA;
-      elsif line[l].st = L_ERR then
+      elsif d2rd = D_ERR then
         st := S_BUS;
       else
-        assert line[l].st = L_READY "read of a line that is not READY";
         assert d2data.ok & d2data.a = e.a "data of another line delivered as OK";
         st := S_OK;
       endif;
@@ -378,44 +579,78 @@ begin
     endif;
   endif;
 
-  -- DAT read stage at the read pointer
+  -- DAT head at the read pointer. An update in the register decides for its line, READY
+  -- a clock early and anything else only once it has landed.
   d1go := false;
-  if !rewind & !watch & (rd = 0 | retire) then
+  undefine d1rd;
+  if !rewind & !req.v & !wt.v & (rd = 0 | retire) then
     if rd = 0 then ncnt := 0; else ncnt := 1; endif;
     if ncnt < fcnt then
       e := fifo[ncnt];
       l := e.way;
-      if hbad then
-        if isundefined(line[l].own) then
-          assert !fill[NFILL].busy & !nfill[NFILL].busy "second refetch while one is in flight";
-          nfill[NFILL].busy := true;
-          nfill[NFILL].way := l;
-          Post(nupd, l, L_PEND, NFILL);
-          Garbage(nline[l].data);
-          nline[l].dbe := false;
-          nline[l].own := NFILL;
-          hbad := false;
-          if FIX_REFETCH_WATCH then
-            watch := true;
-            watchw := l;
-          endif;
+      if upd.v & upd.w = l then
+        if EARLY_READY & upd.st = L_READY then
+          d1go := true;
+          d1rd := D_READY;
         endif;
-      elsif x = X_STATE & line[l].st != L_INV then
-        errs := errs - 1;
-        nline[l].par := false;
-        hbad := true;
-      elsif line[l].par & (line[l].st = L_READY | line[l].st = L_ERR
-                           | (EARLY_READY & line[l].st = L_PEND & upd[l].v & upd[l].st = L_READY)) then
+      elsif !line[l].par then
         d1go := true;
-        ready_now := line[l].st = L_READY | line[l].st = L_PEND;
-        if x = X_DBE & ready_now then
-          errs := errs - 1;
-          nline[l].dbe := true;
-        endif;
+        d1rd := D_BAD;
+      elsif line[l].st = L_READY then
+        d1go := true;
+        d1rd := D_READY;
+      elsif line[l].st = L_ERR then
+        d1go := true;
+        d1rd := D_ERR;
+      endif;
+      if d1go & d1rd != D_BAD & rphase != P_NONE & rpw = l then
+        assert upd.v & upd.w = l & upd.f = NFILL & upd.st = L_READY
+          "rewound entry reads its line before the refetch's own update";
+      endif;
+      if d1go & d1rd = D_READY & x = X_DBE then
+        errs := errs - 1;
+        nline[l].dbe := true;
       endif;
     endif;
   endif;
-  if rewind then hbad := false; endif;
+
+  -- refetch request and the head's watch
+  if req.v & rf.st = R_FREE then
+    nrf.st := R_OWNER;
+    nrf.way := req.w;
+    nrf.lost := false;
+    nreq.v := false;
+    undefine nreq.w;
+    rphase := P_TAKEN;
+    rpw := req.w;
+    rgen := !rgen;
+    nwt.v := FIX_REFETCH_WATCH;
+    if FIX_REFETCH_WATCH then nwt.w := req.w; endif;
+    nwt.mark := false;
+    nwt.free := false;
+  elsif wt.v then
+    seen := rd = 0 & fcnt > 0 & fifo[0].way = wt.w
+            & line[wt.w].par & line[wt.w].st = L_PEND;
+    closed := upd.v & upd.w = wt.w & (upd.st = L_READY | upd.st = L_ERR)
+              & (wt.mark | !FIX_WATCH_MARK);
+    lost_end := upd.v & upd.w = wt.w & upd.st = L_ERR & upd.dflag & !wt.mark
+                & (wt.free | !FIX_WATCH_FREE);
+    if seen then
+      assert phase = P_LANDED "watch ends on a PENDING that is not its refetch's";
+    endif;
+    if !seen & (closed | lost_end) then
+      assert upd.f = NFILL & upd.g = rgen "watch ends on an update that is not its refetch's own";
+    endif;
+    if seen | closed | lost_end then
+      nwt.v := false;
+      undefine nwt.w;
+      nwt.mark := false;
+      nwt.free := false;
+    else
+      if upd.v & upd.w = wt.w & upd.st = L_PEND then nwt.mark := true; endif;
+      if rf.st = R_FREE then nwt.free := true; endif;
+    endif;
+  endif;
 
   -- tag stage, second cycle: compare with the read and the bypass. A sub-pass that
   -- waits for its other line makes no lookup, and none while lookups are stopped.
@@ -476,10 +711,10 @@ begin
         vw := w;
       endif;
     endfor;
-    for f: FillEnt do
-      if !ffree & !fill[f].busy & !nfill[f].busy then
+    for g: FillEnt do
+      if !ffree & fill[g].st = F_FREE & nfill[g].st = F_FREE then
         ffree := true;
-        fe := f;
+        fe := g;
       endif;
     endfor;
     if fcnt < DEPTH & (hit | (vict & ffree)) then
@@ -499,7 +734,7 @@ begin
         nline[vw].own := fe;
         nline[vw].dbe := false;
         Garbage(nline[vw].data);
-        nfill[fe].busy := true;
+        nfill[fe].st := F_OUT;
         nfill[fe].way := vw;
         fifo[fcnt].way := vw;
       endif;
@@ -517,6 +752,12 @@ begin
         nwait := nwait - 1;
       endif;
     endif;
+  endif;
+
+  -- a state bit flips, after this clock's writes
+  if x = X_FLIP & nline[vpref].st != L_INV then
+    errs := errs - 1;
+    nline[vpref].par := false;
   endif;
 
   -- bypass of this clock's tag writes into the next compare
@@ -539,9 +780,11 @@ begin
   endif;
   d2v := d1go;
   if d1go then
+    d2rd := d1rd;
     d2data := line[l].data;
     d2dbe := line[l].dbe | nline[l].dbe;
   else
+    undefine d2rd;
     undefine d2data;
     undefine d2dbe;
   endif;
@@ -570,20 +813,56 @@ begin
     endif;
   endif;
 
-  -- the idle flag counts this clock's allocation or refetch start, and an entry that
-  -- ends now only from the next clock
-  midle := !rfq & forall e: Ent do !fill[e].busy & !nfill[e].busy endforall;
+  -- idle flag from this clock's registers, with this clock's allocation
+  midle := (forall g: FillEnt do fill[g].st = F_FREE & nfill[g].st = F_FREE endforall)
+           & rf.st = R_FREE & !req.v & !ph.v & !ch.v;
 
   line := nline;
   fill := nfill;
+  rf := nrf;
+  eng := neng;
+  ph := nph;
+  ch := nch;
   upd := nupd;
+  req := nreq;
+  wt := nwt;
+end;
+
+startstate "reset"
+begin
+  Init();
+end;
+
+-- A clock without a new sub-pass leaves the address choice out
+ruleset beat: Beat; x: Err; vpref: Way; hold: 0..WAITS do
+rule "clock"
+  Allowed(false, beat, x, vpref, hold)
+==>
+var
+  none: Addr;
+begin
+  undefine none;
+  Clock(false, none, false, beat, x, vpref, hold);
+endrule;
+endruleset;
+
+ruleset ina: Addr; ineoq: boolean; beat: Beat; x: Err; vpref: Way; hold: 0..WAITS do
+rule "clock with a sub-pass"
+  Allowed(true, beat, x, vpref, hold)
+  & nsub < NSUB & (ineoq | nsub < NSUB-1)
+==>
+var
+  sub: Addr;
+begin
+  sub := ina;
+  Clock(true, sub, ineoq, beat, x, vpref, hold);
 endrule;
 endruleset;
 
 -- Asked only while a fill or an update is in flight, the window this checks
 rule "texel cache invalidate"
   ninval > 0 & !drain
-  & (exists w: Way do line[w].st = L_PEND | upd[w].v endexists)
+  & (exists w: Way do line[w].st = L_PEND endexists | upd.v)
 ==>
   drain := true;
   ninval := 0;
@@ -594,10 +873,10 @@ endrule;
 -- an empty update register. Unfixed, it waits instead for no PENDING line with good
 -- parity. A waiting sub-pass gives back its reference and looks up again.
 rule "clear point"
-  drain & fcnt = 0 & (!t2v | t2wait) & !d2v & !watch
+  drain & fcnt = 0 & (!t2v | t2wait) & !d2v & !wt.v & !req.v
   & (FIX_CLEAR_MISS_IDLE -> midle)
   & (!FIX_CLEAR_MISS_IDLE -> forall w: Way do !(line[w].st = L_PEND & line[w].par) endforall)
-  & (FIX_CLEAR_WAITS_UPD -> forall w: Way do !upd[w].v endforall)
+  & (FIX_CLEAR_WAITS_UPD -> !upd.v)
 ==>
   for w: Way do
     ClearLine(w);
@@ -618,14 +897,18 @@ rule "clear point"
   endif;
 endrule;
 
+-- Reset leads back to the start state, so leaving it out while the head waits loses no
+-- state and keeps it from ending every wait in the liveness check
 rule "reset with an update in flight"
-  exists w: Way do upd[w].v endexists
+  upd.v & !wt.v & !req.v
 ==>
   Init();
 endrule;
 
 rule "run complete, start again"
   nsub = NSUB & qout = qin & fcnt = 0 & !t2v
+  & (forall f: FillEnt do fill[f].st = F_FREE endforall)
+  & rf.st = R_FREE & eng.st = E_IDLE & !ph.v & !ch.v & !upd.v
 ==>
   Init();
 endrule;
@@ -639,15 +922,20 @@ invariant "reference count matches the FIFO"
   forall l: Way do line[l].ref = Refs(l) endforall;
 
 invariant "an update in the register belongs to its line's owner"
-  forall w: Way do
-    !upd[w].v | (!isundefined(line[w].own) & line[w].own = upd[w].f)
-  endforall;
+  !upd.v | (!isundefined(line[upd.w].own) & line[upd.w].own = upd.f);
 
 invariant "waiting sub-pass holds its line"
   !(t2v & t2wait) | (line[t2w].st != L_INV & line[t2w].tag = t2a);
 
 invariant "idle flag only with no entry busy"
-  !midle | forall e: Ent do !fill[e].busy endforall;
+  !midle | ((forall f: FillEnt do fill[f].st = F_FREE endforall) & rf.st = R_FREE);
 
 invariant "PENDING line has an owner"
-  forall l: Way do line[l].st != L_PEND | !isundefined(line[l].own) | rfq endforall;
+  forall l: Way do line[l].st != L_PEND | !isundefined(line[l].own) endforall;
+
+-- The miss table's second rule for the watch
+invariant "fill update for the watched slot after the refetch entry is free"
+  !(wt.v & rf.st = R_FREE) | !FillUpdateDue(wt.w);
+
+liveness "the head never waits forever"
+  !wt.v & !req.v;
