@@ -88,8 +88,8 @@ MEASURED_SECONDS = {
     "top:test_counters": 1,
 }
 # Modules run as one simulation per test function, because one module would be the longest job
-SPLIT_MODULES = ("test_ecc_rate", "test_memory", "test_model_cases", "test_parity", "test_perf", "test_soak",
-                 "test_update_window")
+SPLIT_MODULES = ("test_ecc_rate", "test_memory", "test_model_cases", "test_parity", "test_perf", "test_refetch_timing",
+                 "test_soak", "test_update_window")
 # A module or bench that has not been timed yet is taken as a long one, so that it starts early
 DEFAULT_MODULE_SECONDS = 300
 DEFAULT_UNIT_SECONDS = 120
