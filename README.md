@@ -310,7 +310,7 @@ yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them. One test is listed there now, as the
 first line below.
 
-- `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` fails. It is the tag pipeline model's counterexample with three errors (`model/README.rst`): a line's state parity flips while its fill is out, its refetch marks it PENDING, the refetch's own request word then becomes uncorrectable, and its ERROR with the data flag waits in the miss table's held close register behind other fills' closes. The line's state flips again, and the second refetch of the line is taken and sends its PENDING ahead of the held ERROR, because PENDING goes first. The data store then ends the second refetch's watch on the first one's late ERROR, returns DATA_ERROR for the quad and releases the line while the second refetch is still in flight, and that refetch's READY lands on a slot the miss table no longer owns (checker `a_update_owned` stops the simulation). Outside the test, the slot could be handed to a new fill first, whose data the refetch would then overwrite. The fix is to hold the refetch entry's ready low while its own close waits in the held register. It is not in this release's RTL, because the whole-block timing is recorded on the RTL before it. The modeler also reads a second route from the RTL (two state flips and a translation fault on a refetch that must translate again), which has no test.
+- `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` fails. It is the tag pipeline model's counterexample with three errors (`model/README.rst`): a line's state parity flips while its fill is out, its refetch marks it PENDING, the refetch's own request word then becomes uncorrectable, and its ERROR with the data flag waits in the miss table's held close register behind other fills' closes. The line's state flips again, and the second refetch of the line is taken and sends its PENDING ahead of the held ERROR, because PENDING goes first. The data store then ends the second refetch's watch on the first one's late ERROR, returns DATA_ERROR for the quad and releases the line while the second refetch is still in flight, and that refetch's READY lands on a slot the miss table no longer owns (checker `a_update_owned` stops the simulation). By reasoning and not in a run, the slot could also be handed to a new fill first, and the refetch would then overwrite that fill's data. The fix is to hold the refetch entry's ready low while its own close waits in the held register. It is not in this release's RTL, because the whole-block timing is recorded on the RTL before it. The modeler also reads a second route from the RTL (two state flips and a translation fault on a refetch that must translate again), which has no test.
 - The whole block meets 3,125 ps by 516.3 ps at WC before placement (`make synth SYNTH_HIERARCHICAL=1`), but that run's RTL came before the miss table's idle flag, the refetch watch's new end, the head check's TAG_PARITY rule and bad-tag address, the decode texel units and the descriptor cache parameters. A rerun takes over three hours with the machine to itself.
 - The whole-block netlist (2,061,467 cells) did not build in Icarus within 24 GB (the compiler passed 19.3 GB and was stopped), so `make gatesim`'s whole-block reset check and bilinear test have not run on gates. Units are checked one by one instead (see Gate-level simulation).
 - Every unit row of the synthesis table comes from the final RTL, but the whole-block row comes from earlier RTL, so the table is not yet one set of figures.
