@@ -8,8 +8,9 @@ case. Each fault below was fixed in the plan before the RTL was written. The
 last column names the test that covers the row, as ``make test`` prints it.
 Rows DR-19 to DR-23 come from the same kind of review of the changes made
 after the first build (the exact filter, descriptor prefetch, the texel cache
-clear point and the two recovery measurements), and rows DR-24 to DR-26 from a
-review of the registered line update.
+clear point and the two recovery measurements), rows DR-24 to DR-26 from a
+review of the registered line update, and rows DR-27 to DR-29 from the tests
+and the tag pipeline model of the refetch order that followed it.
 
 .. list-table:: Faults found in the plan
    :header-rows: 1
@@ -347,6 +348,49 @@ update register.
        while it holds the write, and the isolated test asserts DATA_DBE 1,
        REFETCH 1 and one refetch AR.
      - top:test_ecc:test_data_double_bit_fill
+   * - DR-27
+     - The refetch AR waited until the refetch's PENDING had left the miss
+       table's update register, and every completed burst went out ahead of
+       it. Behind 128 fills ending on consecutive cycles the AR left about
+       110 cycles after detection, and the streaming figure, which counted
+       from the AR, hid the delay.
+     - medium
+     - The PENDING is taken into a held register of its own at once and the
+       AR no longer waits for it. It goes out at the latest with the
+       refetch's first R beat, which completes no burst, so it still lands
+       before the refetch's READY or ERROR. A closed fill frees its slot only
+       as its ERROR leaves. The AR leaves 5 cycles after detection, and the
+       tests take detection from the data store.
+     - top:test_refetch_timing:test_refetch_ar_after_detection,
+       unit:miss:refetch_under_updates, make formal (miss)
+   * - DR-28
+     - Two faults in one refetch. A refetch whose request word became
+       uncorrectable before its PENDING closes its line with ERROR and the
+       data flag, and a state flip as that ERROR lands left the head waiting
+       forever. A fill that closes its slot with ERROR and the data flag
+       while a bad-state refetch waits for the slot ended the refetch's watch
+       early.
+     - medium
+     - The data modport carries the update's data flag, and the watch ends
+       only on the refetch's own PENDING, its own close after the PENDING, or
+       an ERROR with the data flag once the refetch entry has been free, read
+       from the update register.
+     - top:test_refetch_timing:test_refetch_word_lost_before_pending_state_flip,
+       unit:cache:miss_table_refetch_lost_state_flip,
+       unit:cache:refetch_waits_past_fill_data_error_late_pending,
+       make model (tag_pipeline_refetch)
+   * - DR-29
+     - With the order of DR-27, a refetch R1 that lost its request word after
+       its PENDING has its ERROR held behind fill closes while its entry is
+       already free. A second state flip on the line starts refetch R2, whose
+       PENDING goes out ahead of R1's ERROR. The head ends R2's watch on R1's
+       ERROR, returns DATA_ERROR and releases the line, and R2's READY lands
+       on a slot the miss table no longer owns.
+     - high
+     - Open. The refetch entry must stay not ready while its own close waits
+       in the held register. That change is not in this release's RTL.
+     - top:test_refetch_timing:test_second_refetch_ahead_of_held_close
+       (listed in dv/known_failures.txt)
 
 The same review worked through the early read two cycles after a last beat,
 reads while a bank writes another row or the same row, victim choice, the
