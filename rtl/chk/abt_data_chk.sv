@@ -121,8 +121,10 @@ module abt_data_chk
     end
   end
 
+  // A new request taken in the same cycle starts the next watch
   a_watch_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) closing |=> !watch_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (closing && !(refetch_valid && refetch_ready)) |=> !watch_valid);
 
   // A fill's close of the slot before the PENDING never ends the watch
   a_watch_own_end :
