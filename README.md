@@ -257,17 +257,33 @@ them. Their corner script timed on the routed SPEF whenever `6_final.spef`
 existed and fell back to global-route estimates only without it, and no row
 has been re-read to confirm its source.
 
-Four more tops are ready and not yet laid out (`syn/README.rst` lists them
-with estimated sizes): the descriptor cache's tags at 16 of 64 entries and
-fetch slots at 8 of 16 per cache, the reciprocal of the cube's face units and
-the front end's request RAM. The whole footprint FIFO failed detailed
-placement in its first attempt (see Known issues). The decode texel unit
-meets the slow corner by only 56.8 ps after routing, the thinnest margin of
-any layout. No top covers the front end's slot
-table, pick and output FIFO, the descriptor cache's own queue and lookup, the
-stage registers of decode and the cube, the rest of the cube's face units, the
-parts of `abt_miss`, `abt_lod`, `abt_filter` and `abt_addr` outside the
-laid-out sub-modules, or any part of `abt_tag` and `abt_data`.
+Fourteen more tops are ready and not yet laid out. `syn/README.rst` lists
+them in run order with estimated sizes: the whole footprint FIFO for its
+second attempt (with 4 um macro halos at 25% utilization, after the first
+failed detailed placement), the data store's read and check stages, data
+banks and head check, the miss table's entry close and line state updates,
+the addressing unit's pass sequencer, one of the filter's 16 sums and one of
+its 16 rounding ends, the descriptor cache's tags at 16 of 64 entries and
+fetch slots at 8 of 16 per cache, the cube's reciprocal and layer select, and
+the front end's request RAM. The decode texel unit meets the slow corner by
+only 56.8 ps after routing, the thinnest margin of any layout.
+
+Until those run, the modules below have no layout. Cell counts are from `make
+synth SYNTH_TOP=<unit>`.
+
+| Module | Why no layout covers it |
+|---|---|
+| `abt_fpfifo` | failed detailed placement (DPL-0036) in its first attempt; the second is ready |
+| `abt_data_check`, `abt_data_store`, `abt_data_head`, `abt_miss_close`, `abt_miss_update` | ready, not yet laid out for lack of time |
+| `abt_addr_seq`, `abt_filter_sum`, `abt_filter_round`, `abt_cube_recip`, `abt_cube_layer`, `abt_fe_reqram` | ready, not yet laid out for lack of time |
+| `abt_dsc_meta`, `abt_dsc_fetch` | ready at a reduced size (16 of 64 entries, 8 of 16 fetch slots), not yet laid out for lack of time |
+| `abt_tag_bank` | about 37,000 cells with no size parameter, because the sets and ways are package constants; it could run alone and has not |
+| `abt_addr_split` | about 26,000 cells with no size parameter; it could run alone and has not |
+| `abt_data_pass` | about 60,000 cells with no size parameter, too large for one run here |
+| `abt_cube_face` | about 80,000 cells with no size parameter; its reciprocal and FP32 units have tops of their own |
+| `abt_addr_foot` | about 46,000 cells with no size parameter |
+| `abt_skid_wide` | its payload is a type parameter, so a top needs a shell with one instance's payload, and none is written |
+| logic of the units themselves: the tag stage's lookup, the front end's slot table, pick and output FIFO, the descriptor cache's queue, lookup and RAM wrappers, the miss table's entry words, allocation and beat handling, the cube front, the stage registers and skids of decode, filter and addressing, the filter's weights and border RAM, and the LOD logic around its lanes | only a whole-unit layout covers it, and every such unit is past the 60,000 cells that one run here can route, except `abt_lod` (51,044), which could run alone and has not; splitting the rest out would need an RTL change |
 
 ## Gate-level simulation
 
