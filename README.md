@@ -80,12 +80,11 @@ line reaches, and a mutant row first runs the case that killed it in the
 table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
-the whole of `.ci/run` took 16 minutes (961 s wall, 79 CPU-minutes of user and
-system time) on an 8-core machine with a synthesis running beside it, and the
-suite under coverage 429 s of that. Pinned to two cores (`taskset -c 0,1`)
-on the same machine, with the other jobs kept off those cores, it took 38
-minutes (2,296 s wall, 72 CPU-minutes), the suite under coverage 1,297 s of
-that. Before these cuts the same script used 183 CPU-minutes.
+pinned to six of the machine's eight cores (`taskset -c 0-5`) with the
+whole-block synthesis running on the other two, the whole of `.ci/run` took
+19 minutes (1,114 s wall, 79 CPU-minutes of user and system time). Before the
+last changes of this release, pinned to two cores (`taskset -c 0,1`), it took
+38 minutes.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
 
@@ -126,11 +125,11 @@ Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 97.43% | make coverage |
-| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.31% | make coverage |
+| RTL line coverage over the whole suite, checkers excluded | 90% | 97.49% | make coverage |
+| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.27% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
-| Murphi models, each within five minutes | pass | all four runs pass: line protocol 1,221,828 states in 28 s, tag pipeline with the update register and the miss table's idle flag 865,125 states in 195 s, the same with a texel cache invalidate 476,103 states in 62 s, and with a sub-pass that allocates and waits while its PENDING line's state flips 187,598 states in 31 s; with the old clear condition the last run fails after 4 steps | make model |
+| Murphi models, each within five minutes | pass | all five runs pass: line protocol 1,221,828 states in 15 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 154 s; two errors with the refetch's lost request word, 448,731 states in 77 s; a texel cache invalidate, 688,210 states in 90 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 70 s. With three errors (not a `make model` run) the model finds the held-close case of the known issues | make model |
 | Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29) | make mutants |
 
 The mutant table holds 38 rows. The lines of M01, M07, M10, M14, M17 and M20
