@@ -150,19 +150,18 @@ synthesized on its own from the same config and SDC through its flat-port
 shell (`make synth SYNTH_TOP=<unit>`). Area is in square micrometres with the
 macros, slack in picoseconds, and a positive slack meets 320 MHz.
 
-The whole block now meets 3,125 ps at WC before placement, by 516.3 ps with
-no failing endpoint, in a hierarchical run (`make synth SYNTH_HIERARCHICAL=1`)
-at the configuration's 4,096-bit memory limit. That run took 2 hours 8
-minutes of synthesis with a peak of 5.9 GB and then the timing step. Its RTL
-is this release's from before the last fault-tolerance changes: the miss
-table's idle flag and the clear point that waits for it, the refetch watch's
-end on the closing update, the head check's TAG_PARITY rule and bad-tag fault
-address, the split of decode into texel units and the size parameters of the
-descriptor cache's tags and fetch slots came after it, so the whole block has
-not been timed on the final RTL. Its 40 worst endpoints all start at the tag
-stage's lookup set register and end at count or state flops of a tag bank.
-The line update path that failed before (refetch word, SECDED decode and
-update selection into every line-state flop) is no longer among them.
+The whole block meets 3,125 ps at WC before placement on this release's
+final RTL, by 447.7 ps with no failing endpoint, in a hierarchical run (`make
+synth SYNTH_HIERARCHICAL=1`) at the configuration's 4,096-bit memory limit.
+That run took 2 hours 16 minutes of synthesis with a peak of 5.9 GB, then
+the timing step. Its 40 worst paths all start at one register of the
+descriptor cache's queue and end in the sampler cache's tag, parity and flag
+flops, through the 64-entry tag compare and the allocation that follows it in
+the same cycle, and 199 of its 200 worst endpoints are in those flops (the
+other is a tag bank's state flop). The line update path that failed in an
+earlier run (refetch word, SECDED decode and update selection into every
+line-state flop) and the tag stage's lookup set register that led the run
+before this one are not among them.
 
 Every unit row was synthesized on this release's final RTL through its
 flat-port shell, the flat ones with the speed ABC script and no resource
@@ -185,10 +184,10 @@ sharing. A positive worst slack means no failing endpoint, so no row has one.
 | abt_tag | 174,996 | 23,303.9 | 0 | +575.0 | final, hierarchical |
 | abt_fpfifo | 16,073 | 16,562.5 | 52 | +1,260.0 | final, hierarchical |
 | abt_data | 85,017 | 24,189.0 | 48 | +1,096.7 | final, hierarchical |
-| abt_tmu (whole block) | 2,061,467 | 337,909.1 | 151 | +516.3 | this release before the last fault-tolerance changes, the decode split and the descriptor cache parameters, hierarchical |
+| abt_tmu (whole block) | 2,079,497 | 340,447.5 | 151 | +447.7 | final, hierarchical |
 
 The whole block is synthesized with `SYNTH_HIERARCHICAL=1`, which maps each
-kept module on its own (510 of them in the last run). Flat, it did not finish
+kept module on its own (525 of them in the last run). Flat, it did not finish
 ABC in two attempts. The failing path of the run before this one, from the
 miss table's refetch word to every line-state flop of the four tag banks, was
 fixed by sending the update from a register with one copy per tag bank, and
