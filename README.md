@@ -188,7 +188,7 @@ sharing. A positive worst slack means no failing endpoint, so no row has one.
 
 The whole block is synthesized with `SYNTH_HIERARCHICAL=1`, which maps each
 kept module on its own (525 of them in the last run). Flat, it did not finish
-ABC in two attempts. The failing path of the run before this one, from the
+ABC in two attempts. The failing path of an earlier run, from the
 miss table's refetch word to every line-state flop of the four tag banks, was
 fixed by sending the update from a register with one copy per tag bank, and
 the stall enables of the wide pipelines, the front end's pick and the
