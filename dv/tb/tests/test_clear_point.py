@@ -109,6 +109,43 @@ def spread_tiles(desc, avoid_group, count, per_group):
     raise AssertionError(f"only {len(tiles)} tiles")
 
 
+async def hold_fill_run(env, gate, idle, desc, small, line, target, ahead=16):
+    """Corrupts resident line D, queues D's warp (62) behind the first `ahead` of LINE_FILL_IDS new lines of desc
+    on other tag banks and sets, and holds every fill. The memory then returns their first beats, and after them
+    their last beats in FIFO order. Returns the fills' physical addresses with their FIFO order, and D's warp."""
+    dut = env.clock.dut
+    index, columns = (line.va - small.base) // 128, small.width // 8
+    tiles = spread_tiles(desc, (index % columns % 2, index // columns % 2, set_of(line.va)), LINE_FILL_IDS, 9)
+    pas = [env.mmu.translate(tile_va(desc, tile)) for tile in tiles]
+    quads = [tile_quad(desc, tile) for tile in tiles]
+
+    await zero_counters(env)
+    assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "line D is not in the data store"
+    gate.shut = True
+    warps = [warp(number, quads[8 * number : 8 * number + 8]) for number in range(ahead // 8)]
+    d_warp = warp(62, [target] * 8)
+    warps.append(d_warp)
+    warps += [warp(number, quads[8 * number : 8 * number + 8]) for number in range(ahead // 8, LINE_FILL_IDS // 8)]
+    for beats in warps:
+        env.send_warp(beats)
+    await settled(env, idle, lambda: len(gate.held) >= LINE_FILL_IDS, settle=30)
+    held = sorted(burst.addr for burst in gate.held)
+    assert held == sorted(pas), f"{len(held)} fills held, expected the {LINE_FILL_IDS} new lines"
+
+    order = {pa: number for number, pa in enumerate(pas)}
+
+    def run_order(eligible):
+        def rank(burst):
+            if burst.arid < REFETCH_ID and burst.addr in order:
+                return (burst.sent, order[burst.addr])
+            return (2, 0)
+
+        return min(eligible, key=rank)
+
+    env.memory.pick = run_order
+    return order, d_warp
+
+
 @cocotb.test()
 async def test_refetch_watch_ends_on_close(dut):
     """A refetch whose PENDING lands with a bad state parity, behind a run of 128 READY updates.
@@ -143,37 +180,7 @@ async def test_refetch_watch_ends_on_close(dut):
     await env.wait_done(20000)
     env.check()
     line = Line(env, warp(63, [target])[0])
-    index, columns = (line.va - small.base) // 128, small.width // 8
-    tiles = spread_tiles(desc, (index % columns % 2, index // columns % 2, set_of(line.va)), LINE_FILL_IDS, 9)
-    pas = [env.mmu.translate(tile_va(desc, tile)) for tile in tiles]
-    quads = [tile_quad(desc, tile) for tile in tiles]
-    ahead = 16
-
-    await zero_counters(env)
-    assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "line D is not in the data store"
-    gate.shut = True
-    warps = [warp(number, quads[8 * number : 8 * number + 8]) for number in range(ahead // 8)]
-    d_warp = warp(62, [target] * 8)
-    warps.append(d_warp)
-    warps += [warp(number, quads[8 * number : 8 * number + 8]) for number in range(ahead // 8, LINE_FILL_IDS // 8)]
-    for beats in warps:
-        env.send_warp(beats)
-    await settled(env, idle, lambda: len(gate.held) >= LINE_FILL_IDS, settle=30)
-    held = sorted(burst.addr for burst in gate.held)
-    assert held == sorted(pas), f"{len(held)} fills held, expected the {LINE_FILL_IDS} new lines"
-
-    # first beats, then the last beats in FIFO order, then anything else
-    order = {pa: index for index, pa in enumerate(pas)}
-
-    def run_order(eligible):
-        def rank(burst):
-            if burst.arid < REFETCH_ID and burst.addr in order:
-                return (burst.sent, order[burst.addr])
-            return (2, 0)
-
-        return min(eligible, key=rank)
-
-    memory.pick = run_order
+    order, _ = await hold_fill_run(env, gate, idle, desc, small, line, target)
     marks = (len(memory.ar_log), len(memory.completed))
     landed = []
 

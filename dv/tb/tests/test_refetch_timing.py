@@ -4,7 +4,15 @@ from cocotb.triggers import FallingEdge
 
 from model.texture import RGBA8, Descriptor, Sampler
 from model.tmu import BUS_ERROR, DATA_ERROR, FAULT_DATA, FAULT_LINE_BUS, OK, Record
-from test_clear_point import LINE_FILL_IDS, WALK_LATENCY, counter_mismatches, settled, spread_tiles, zero_counters
+from test_clear_point import (
+    LINE_FILL_IDS,
+    WALK_LATENCY,
+    counter_mismatches,
+    hold_fill_run,
+    settled,
+    spread_tiles,
+    zero_counters,
+)
 from tmu_env.env import start_env
 from tmu_env.inject import (
     ALL_WORDS,
@@ -35,7 +43,7 @@ from tmu_env.mmu import PAGE_64K
 from tmu_env.preload import error_counter_flop
 from tmu_env.registers import CNT_BUS_ERROR
 from tmu_env.stimulus import warp
-from tmu_env.tiles import set_of, tile_quad, tile_va
+from tmu_env.tiles import tile_quad, tile_va
 from tmu_env.timing import NEVER, BurstGate
 
 INV_TEXEL_CACHE = 1
@@ -206,37 +214,7 @@ async def test_refetch_ar_after_detection(dut):
 
     target = dict(texel_quad(small, 21, 13), desc=1)
     line, _ = await resident_line(env, gate, idle, 63, target)
-    index, columns = (line.va - small.base) // 128, small.width // 8
-    tiles = spread_tiles(desc, (index % columns % 2, index // columns % 2, set_of(line.va)), LINE_FILL_IDS, 9)
-    pas = [env.mmu.translate(tile_va(desc, tile)) for tile in tiles]
-    quads = [tile_quad(desc, tile) for tile in tiles]
-    ahead = 16
-
-    await zero_counters(env)
-    assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "line D is not in the data store"
-    gate.shut = True
-    warps = [warp(number, quads[8 * number : 8 * number + 8]) for number in range(ahead // 8)]
-    d_warp = warp(62, [target] * 8)
-    warps.append(d_warp)
-    warps += [warp(number, quads[8 * number : 8 * number + 8]) for number in range(ahead // 8, LINE_FILL_IDS // 8)]
-    for beats in warps:
-        env.send_warp(beats)
-    await settled(env, idle, lambda: len(gate.held) >= LINE_FILL_IDS, settle=30)
-    held = sorted(burst.addr for burst in gate.held)
-    assert held == sorted(pas), f"{len(held)} fills held, expected the {LINE_FILL_IDS} new lines"
-
-    # first beats, then the last beats in FIFO order
-    order = {pa: number for number, pa in enumerate(pas)}
-
-    def run_order(eligible):
-        def rank(burst):
-            if burst.arid < REFETCH_ID and burst.addr in order:
-                return (burst.sent, order[burst.addr])
-            return (2, 0)
-
-        return min(eligible, key=rank)
-
-    memory.pick = run_order
+    order, d_warp = await hold_fill_run(env, gate, idle, desc, small, line, target)
     start = len(memory.completed)
     watch = PortWatch(env, [CNT_DATA_DBE])
     gate.shut = False

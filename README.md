@@ -174,7 +174,7 @@ sharing. A positive worst slack means no failing endpoint, so no row has one.
 | abt_cube | 380,130 | 54,750.1 | 25 | +475.6 | final |
 | abt_lod | 51,044 | 7,607.7 | 0 | +1,324.3 | final |
 | abt_addr | 175,909 | 23,081.3 | 0 | +1,258.6 | final |
-| abt_miss | 63,648 | 9,262.4 | 6 | +1,271.0 | final, flat |
+| abt_miss | 63,155 | 9,260.2 | 6 | +1,263.7 | final, flat |
 | abt_utlb | 24,964 | 3,590.6 | 0 | +1,625.8 | final |
 | abt_decode | 213,421 | 24,483.0 | 0 | +682.2 | final |
 | abt_filter | 461,833 | 57,223.2 | 2 | +535.9 | final |
@@ -183,7 +183,7 @@ sharing. A positive worst slack means no failing endpoint, so no row has one.
 | abt_regs | 10,964 | 1,313.4 | 0 | +1,031.9 | final |
 | abt_tag | 174,996 | 23,303.9 | 0 | +575.0 | final, hierarchical |
 | abt_fpfifo | 16,073 | 16,562.5 | 52 | +1,260.0 | final, hierarchical |
-| abt_data | 85,017 | 24,189.0 | 48 | +1,096.7 | final, hierarchical |
+| abt_data | 84,515 | 24,059.7 | 48 | +1,103.2 | final, hierarchical |
 | abt_tmu (whole block) | 2,079,497 | 340,447.5 | 151 | +447.7 | final, hierarchical |
 
 The whole block is synthesized with `SYNTH_HIERARCHICAL=1`, which maps each
@@ -289,33 +289,50 @@ synth SYNTH_TOP=<unit>`.
 models and our own models of the four RAM macros. Every flop starts at X,
 reset is held for the specification's minimum of one cycle, and the check is
 that each control output is known and at its reset value in that cycle and in
-the first cycle after reset. Earlier it held reset for 8 cycles, and with 8
-cycles it passed on the synthesized and the routed netlists of the first five
-laid-out tops, and the micro-TLB's own bench (7 of its 8 tests, the eighth
-pokes a register the netlist does not keep) passed on both of its netlists.
-On this release's final RTL, the reset check with the one-cycle reset passes
-on the netlists of `make synth` for all fifteen units (`make gatesim
-GATESIM_TOP=<unit>`), and the micro-TLB's bench passes its 7 tests on its
-netlist.
+the first cycle after reset. `GATESIM_SIM=verilator` runs the same check in
+Verilator from six start states instead of X (all zeros, all ones and four
+seeds), which samples start states and is no X check, so Icarus stays the
+simulator of record (`dv/gatesim/README.rst`).
 
-The whole-block netlist of `make synth` (2,061,467 cells, 251 MB of Verilog)
-did not build in Icarus within this machine's 24 GB. In the one attempt that
-had the machine's memory, the compiler (`ivl`) had grown to 19.3 GB after 3.5
-minutes and was stopped before the kernel would have stopped it, and an
-earlier attempt beside the timing step was stopped by the kernel at 15.6 GB.
-Verilator was not tried on it, because its C++ for two million cells would
-take hours to compile. So neither the whole-block reset check nor the
-whole-block bilinear test (`dv/gatesim/test_gate_bilinear.py`, three warps of
-RGBA8 bilinear with misses against the reference model) has run on gates.
+The whole-block netlist of `make synth` on the final RTL passes the reset
+check (`make gatesim GATESIM_INLINE=1`): the request credit, result valid,
+ARVALID, RREADY, the MMU request valid and response ready, PREADY, PSLVERR,
+PRDATA and the interrupt are known and at their reset values. With
+`GATESIM_INLINE=1` each cell instance is replaced by the gates and primitives
+of its platform model before Icarus reads the netlist, which brought the
+compiler's peak from more than 19.3 GB (an earlier attempt that was stopped)
+to 13.5 GB. The build took 187 s and the check 92 s with a peak of 3.9 GB.
+BILINEAR_PLACEHOLDER
+
+On the final RTL the reset check also passes on the netlists of all fifteen
+units (`make gatesim GATESIM_TOP=<unit>`; for `abt_miss` and `abt_data` on
+the netlists of their reruns), and the micro-TLB's bench passes its 7 tests on
+its netlist in both simulators.
 
 ## Release status
 
-This is not release 1.0. The whole block meets 3,125 ps before placement, but
-on RTL from before this release's last fault-tolerance changes, so it has not
-been timed on the final RTL. Its netlist did not build in Icarus within 24 GB,
-so no whole-block netlist has been simulated, and ten units and most of the
-descriptor cache are laid out only in part or not at all. No data corruption
-or hang is known within the specification's fault model.
+This is not release 1.0. The release rule allows no known data corruption or
+hang, and one is known: `top:test_refetch_timing:test_second_refetch_ahead_of_held_close`
+(the first of the known issues) releases a line while a refetch of it is
+still in flight. It needs a lost refetch request word and two state parity
+flips on one line within one refetch, or two flips and a translation fault,
+and its fix is not in the RTL that was timed. Layouts also do not yet cover
+every module (see Layout).
+
+What was run on the final RTL:
+
+| Check | Make target | Result |
+|---|---|---|
+| Lint, with and without the checkers | `make lint` | pass |
+| Elaboration | `make elab` | pass |
+| Unit benches and top-level tests | `make test`, `make coverage` | 330 passed, 2 failed, both entries of the one listed known failure |
+| Coverage | `make coverage` | 97.49% of lines, 96.27% of branches, every cover point hit |
+| Proofs | `make formal` | 10 of 10 pass |
+| Deliberate test bugs | `make mutants` | 28 killed, 2 waived as equivalent |
+| Murphi models | `make model` | five runs pass |
+| Synthesis and timing at WC before placement | `make synth SYNTH_HIERARCHICAL=1` | whole block +447.7 ps, no failing endpoint; every unit positive |
+| Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | LAYOUT_PLACEHOLDER |
+| Gate-level simulation | `make gatesim` | whole-block reset check from X passes; GATE_PLACEHOLDER |
 
 ## Known issues
 
@@ -325,9 +342,6 @@ so CI runs them without failing on them. One test is listed there now, as the
 first line below.
 
 - `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` fails. It is the tag pipeline model's counterexample with three errors (`model/README.rst`): a line's state parity flips while its fill is out, its refetch marks it PENDING, the refetch's own request word then becomes uncorrectable, and its ERROR with the data flag waits in the miss table's held close register behind other fills' closes. The line's state flips again, and the second refetch of the line is taken and sends its PENDING ahead of the held ERROR, because PENDING goes first. The data store then ends the second refetch's watch on the first one's late ERROR, returns DATA_ERROR for the quad and releases the line while the second refetch is still in flight, and that refetch's READY lands on a slot the miss table no longer owns (checker `a_update_owned` stops the simulation). By reasoning and not in a run, the slot could also be handed to a new fill first, and the refetch would then overwrite that fill's data. The fix is to hold the refetch entry's ready low while its own close waits in the held register. It is not in this release's RTL, because the whole-block timing is recorded on the RTL before it. The modeler also reads a second route from the RTL (two state flips and a translation fault on a refetch that must translate again), which has no test.
-- The whole block meets 3,125 ps by 516.3 ps at WC before placement (`make synth SYNTH_HIERARCHICAL=1`), but that run's RTL came before the miss table's idle flag, the refetch watch's new end, the head check's TAG_PARITY rule and bad-tag address, the decode texel units and the descriptor cache parameters. A rerun takes over three hours with the machine to itself.
-- The whole-block netlist (2,061,467 cells) did not build in Icarus within 24 GB (the compiler passed 19.3 GB and was stopped), so `make gatesim`'s whole-block reset check and bilinear test have not run on gates. Units are checked one by one instead (see Gate-level simulation).
-- Every unit row of the synthesis table comes from the final RTL, but the whole-block row comes from earlier RTL, so the table is not yet one set of figures.
 - Layouts exist for eighteen tops (see Layout). Units whose RTL changed in this release have none or only sub-modules, and `abt_tag` and `abt_data` have no layout top at all. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036, buffers inserted by the placer's repair could not be legalized) in its first attempt, and no second attempt has been made.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
