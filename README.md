@@ -238,6 +238,9 @@ falling back to global-route estimates.
 | abt_fp32_add | FP32 adder, 6 in each of the cube's 4 face units and 6 in its front | 2,600 | 314.9 | +904.9 | +12.0 | +1,700.0 | +17.6 | 0 |
 | abt_fp32_mul | FP32 multiplier, 14 in each of the cube's 4 face units | 4,287 | 504.3 | +884.3 | +16.9 | +1,666.9 | +15.3 | 0 |
 | abt_decode_texel | one of the 16 texel units of abt_decode | 11,890 | 1,305.1 | +56.8 | +43.2 | +1,284.2 | +28.4 | 0 |
+| abt_miss_update | sub-module of abt_miss (line state updates), 20 um die | 412 | 53.5 | +1,242.2 | +9.7 | +1,423.9 | +12.3 | 0 |
+| abt_data_head | sub-module of abt_data (head check and bank issue, no flops), 60 um die set by its pins | 2,011 | 193.4 | +779.1 | +46.6 | +1,207.8 | +43.1 | 0 |
+| abt_miss_close | sub-module of abt_miss (entry close), through its flat shell | 8,618 | 1,146.6 | +724.6 | +58.7 | +1,251.4 | +26.5 | 0 |
 
 Each row is `make pnr LAYOUT_TOP=<top>`, every net routed. Cells count the
 clock tree and the hold buffers but no fillers, taps or decaps. The
@@ -255,24 +258,34 @@ them. Their corner script timed on the routed SPEF whenever `6_final.spef`
 existed and fell back to global-route estimates only without it, and no row
 has been re-read to confirm its source.
 
-Fourteen more tops are ready and not yet laid out. `syn/README.rst` lists
-them in run order with estimated sizes: the whole footprint FIFO for its
-second attempt (with 4 um macro halos at 25% utilization, after the first
-failed detailed placement), the data store's read and check stages, data
-banks and head check, the miss table's entry close and line state updates,
-the addressing unit's pass sequencer, one of the filter's 16 sums and one of
-its 16 rounding ends, the descriptor cache's tags at 16 of 64 entries and
-fetch slots at 8 of 16 per cache, the cube's reciprocal and layer select, and
-the front end's request RAM. The decode texel unit meets the slow corner by
-only 56.8 ps after routing, the thinnest margin of any layout.
+Five more tops went through `make pnr` on the final RTL. The line state
+updates and the entry close of the miss table and the data store's head check
+routed clean (rows above). `abt_data_head` has no flops and is timed from its inputs to its
+outputs. The whole footprint FIFO is a miss after two attempts (see Known
+issues): its second attempt, with 4 um macro halos at 25% utilization, placed
+and routed globally, but detailed routing outgrew the machine's 24 GB. The
+data store's read and check stages (`abt_data_check`, on a 135 um die set by
+its 3,725 pins) failed at clock tree synthesis in their first attempt: hold
+repair inserted 14,534 buffers on 2,122 endpoints fed from input ports, hit
+the cap of 100% of the instances that `syn/pnr_cts_repair.tcl` sets, and left
+-124 ps. No second attempt has been made.
+
+Nine more tops are ready and not yet laid out, listed in `syn/README.rst` in
+run order with estimated sizes: the data store's data banks, the addressing
+unit's pass sequencer, one of the filter's 16 sums and one of its 16 rounding
+ends, the descriptor cache's tags at 16 of 64 entries and fetch slots at 8 of
+16 per cache, the cube's reciprocal and layer select, and the front end's
+request RAM. The decode texel unit meets the slow corner by only 56.8 ps after
+routing, the thinnest margin of any layout.
 
 Until those run, the modules below have no layout. Cell counts are from `make
 synth SYNTH_TOP=<unit>`.
 
 | Module | Why no layout covers it |
 |---|---|
-| `abt_fpfifo` | failed detailed placement (DPL-0036) in its first attempt; the second is ready |
-| `abt_data_check`, `abt_data_store`, `abt_data_head`, `abt_miss_close`, `abt_miss_update` | ready, not yet laid out for lack of time |
+| `abt_fpfifo` | a miss after two attempts: detailed placement failed in the first, and detailed routing outgrew the machine's memory in the second |
+| `abt_data_check` | its first attempt failed hold repair after clock tree synthesis, and no second attempt has been made |
+| `abt_data_store` | ready, not yet laid out for lack of time |
 | `abt_addr_seq`, `abt_filter_sum`, `abt_filter_round`, `abt_cube_recip`, `abt_cube_layer`, `abt_fe_reqram` | ready, not yet laid out for lack of time |
 | `abt_dsc_meta`, `abt_dsc_fetch` | ready at a reduced size (16 of 64 entries, 8 of 16 fetch slots), not yet laid out for lack of time |
 | `abt_tag_bank` | about 37,000 cells with no size parameter, because the sets and ways are package constants; it could run alone and has not |
@@ -302,7 +315,25 @@ PRDATA and the interrupt are known and at their reset values. With
 of its platform model before Icarus reads the netlist, which brought the
 compiler's peak from more than 19.3 GB (an earlier attempt that was stopped)
 to 13.5 GB. The build took 187 s and the check 92 s with a peak of 3.9 GB.
-BILINEAR_PLACEHOLDER
+The whole-block test on gates, `test_gate_bilinear` (three warps of RGBA8
+bilinear on a cold cache against the reference model), fails. The netlist
+leaves reset, raises its request credit, takes the 24 beats, sends the
+descriptor and sampler fetches and accepts their data 51 and 52 cycles after
+reset, and then sends no further AR, no translation request and no result,
+until the testbench's watchdog stops the run after 5,000 cycles without
+progress. The build took 13.5 GB, and the simulation ran at about 8 cycles
+per second. The same test module passes on the RTL in Verilator, which simulates two
+states. A probe of the stream handshakes between the units (a scratch test,
+not kept) shows where the X comes from. The addressing unit's ready to LOD is
+X from reset on, while no quad is valid. Its synthesis shows that ready
+following the input data within the cycle (its worst path runs from bit 636
+of the quad to the ready), and the data flops upstream are not reset. The
+descriptor cache's output valid and input ready turn X in the cycle after it
+takes the first quad, so some control state it reads then was never written
+or reset. From there the X spreads through every stage and the pipeline
+stops. In silicon the first source gives a ready that follows stale data, and
+the second may be a real dependence on an initial value, which the house
+rules do not allow. Neither is fixed yet.
 
 On the final RTL the reset check also passes on the netlists of all fifteen
 units (`make gatesim GATESIM_TOP=<unit>`; for `abt_miss` and `abt_data` on
@@ -315,9 +346,12 @@ This is not release 1.0. The release rule allows no known data corruption or
 hang, and one is known: `top:test_refetch_timing:test_second_refetch_ahead_of_held_close`
 (the first of the known issues) releases a line while a refetch of it is
 still in flight. It needs a lost refetch request word and two state parity
-flips on one line within one refetch, or two flips and a translation fault,
-and its fix is not in the RTL that was timed. Layouts also do not yet cover
-every module (see Layout).
+flips on one line within one refetch, or two flips and a translation fault.
+A fix has been written, and with a checker correction that this release
+does contain it passed that test in a separate copy, but it is not in this
+release's RTL, whose timing is recorded above. The whole-block netlist also
+fails its gate-level test (see Gate-level simulation), and layouts do not yet
+cover every module (see Layout).
 
 What was run on the final RTL:
 
@@ -331,8 +365,8 @@ What was run on the final RTL:
 | Deliberate test bugs | `make mutants` | 28 killed, 2 waived as equivalent |
 | Murphi models | `make model` | five runs pass |
 | Synthesis and timing at WC before placement | `make synth SYNTH_HIERARCHICAL=1` | whole block +447.7 ps, no failing endpoint; every unit positive |
-| Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | LAYOUT_PLACEHOLDER |
-| Gate-level simulation | `make gatesim` | whole-block reset check from X passes; GATE_PLACEHOLDER |
+| Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | 21 tops routed with every net, no DRC violation and positive setup and hold slack at both corners; `abt_fpfifo` a miss after two attempts; `abt_data_check` failed its first attempt; nine tops ready and not run |
+| Gate-level simulation | `make gatesim` | fails: the whole-block reset check from X passes, and the whole-block bilinear test hangs after the descriptor fetch; every unit's reset check passes |
 
 ## Known issues
 
@@ -342,11 +376,12 @@ so CI runs them without failing on them. One test is listed there now, as the
 first line below.
 
 - `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` fails. It is the tag pipeline model's counterexample with three errors (`model/README.rst`): a line's state parity flips while its fill is out, its refetch marks it PENDING, the refetch's own request word then becomes uncorrectable, and its ERROR with the data flag waits in the miss table's held close register behind other fills' closes. The line's state flips again, and the second refetch of the line is taken and sends its PENDING ahead of the held ERROR, because PENDING goes first. The data store then ends the second refetch's watch on the first one's late ERROR, returns DATA_ERROR for the quad and releases the line while the second refetch is still in flight, and that refetch's READY lands on a slot the miss table no longer owns (checker `a_update_owned` stops the simulation). By reasoning and not in a run, the slot could also be handed to a new fill first, and the refetch would then overwrite that fill's data. The fix is to hold the refetch entry's ready low while its own close waits in the held register. It is not in this release's RTL, because the whole-block timing is recorded on the RTL before it. The modeler also reads a second route from the RTL (two state flips and a translation fault on a refetch that must translate again), which has no test.
-- Layouts exist for eighteen tops (see Layout). Units whose RTL changed in this release have none or only sub-modules, and `abt_tag` and `abt_data` have no layout top at all. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036, buffers inserted by the placer's repair could not be legalized) in its first attempt, and no second attempt has been made.
+- `make gatesim`'s whole-block test (`test_gate_bilinear`) fails on the netlist of the final RTL: after the descriptor and sampler fetches return, no further AR, translation request or result comes within 5,000 cycles (see Gate-level simulation). X starts at the addressing unit's ready, which follows its unreset input data while no quad is valid, and at the descriptor cache's output valid in the cycle after it takes its first quad, which reads some control state that was never written or reset. The reset check from X passes on the same netlist. Neither source is fixed or traced to its flop yet.
+- Layouts exist for twenty-one tops (see Layout), and nine more are ready and not yet run. The data store's read and check stages (`abt_data_check`) failed hold repair after clock tree synthesis in their first attempt, at the 100% buffer cap of `syn/pnr_cts_repair.tcl` with -124 ps left on paths from input ports, and no second attempt has been made. The whole footprint FIFO (`abt_fpfifo`, 52 macros) is listed as a miss after two attempts. The first failed detailed placement (DPL-0036). The second, with 4 um macro halos at 25% utilization, placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory: the first try was stopped by the kernel at 15 GB while a gate-level build ran beside it, and the second, alone, was stopped at 23.9 GB at half of its first pass with 3,121 violations open. No timing after routing exists for it. `abt_tag` has no layout top, and `abt_data` has one only for its head check so far.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
 - Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 7,647 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
-- The Murphi tag pipeline model checks the texel cache invalidate at 4 sub-passes a run, and a sub-pass that allocates and then waits in the tag stage with a state flip under its PENDING line at 3, not 5, to stay within five minutes. In the invalidate runs every allocation writes its FIFO entry in the same clock, and in the flip run the data store waits for the fill rather than refetching the line (`model/README.rst`).
+- The Murphi tag pipeline model runs 5 sub-passes with one error, 3 sub-passes with two errors (the refetch run), 4 with a texel cache invalidate and 3 in the run where a sub-pass waits while its PENDING line's state flips, to stay within five minutes. Its first run checks deadlock but not that the head never waits forever, which would take it near five minutes. It leaves out the refetch's translation and its faults, the fault manager stalling bus-error records, fills' first beats, the order of the bus close queue and the data store's read stage ahead of its check stage (`model/README.rst`). With three errors it finds the held-close case above, which `make model` does not run.
 - A line whose walk faulted and whose tag parity then goes bad goes to the refetch entry, which closes it with the data flag, so its quads return DATA_ERROR and the case counts REFETCH (as the specification now says). Only a double-bit error or a bad state leads to a refetch that fetches.
 - Both SECDED copies of a fill entry's slot failing at once is outside the specification's fault model. So is a refetch entry whose request word and its second copy of the slot are both uncorrectable at once: the entry then knows no slot to close, sends no update, and the data store's head waits for it forever.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
