@@ -260,8 +260,8 @@ has been re-read to confirm its source.
 
 Five more tops went through `make pnr` on the final RTL. The line state
 updates and the entry close of the miss table and the data store's head check
-routed clean (rows above). `abt_data_head` has no flops and is timed from its inputs to its
-outputs. The whole footprint FIFO is a miss after two attempts (see Known
+routed clean (rows above). `abt_data_head` has no flops and is timed from
+its inputs to its outputs. The whole footprint FIFO is a miss after two attempts (see Known
 issues): its second attempt, with 4 um macro halos at 25% utilization, placed
 and routed globally, but detailed routing outgrew the machine's 24 GB. The
 data store's read and check stages (`abt_data_check`, on a 135 um die set by
@@ -322,8 +322,8 @@ descriptor and sampler fetches and accepts their data 51 and 52 cycles after
 reset, and then sends no further AR, no translation request and no result,
 until the testbench's watchdog stops the run after 5,000 cycles without
 progress. The build took 13.5 GB, and the simulation ran at about 8 cycles
-per second. The same test module passes on the RTL in Verilator, which simulates two
-states. A probe of the stream handshakes between the units (a scratch test,
+per second. The same test module passes on the RTL in Verilator, which
+simulates two states. A probe of the stream handshakes between the units (a scratch test,
 not kept) shows where the X comes from. The addressing unit's ready to LOD is
 X from reset on, while no quad is valid. Its synthesis shows that ready
 following the input data within the cycle (its worst path runs from bit 636
