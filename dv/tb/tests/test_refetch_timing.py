@@ -273,6 +273,19 @@ async def test_refetch_ar_after_detection(dut):
 
 # Two faults on the line of one refetch
 
+async def flip_until_counted(dut, watch, key):
+    """Flips the state parity of tag line key, waits until STATE_PARITY counts it, and lets the refetch
+    request settle in the miss table."""
+    await FallingEdge(dut.clk)
+    flip_state_parity(dut, *key)
+    for _ in range(WAIT_LIMIT):
+        await FallingEdge(dut.clk)
+        if watch.first[CNT_STATE_PARITY] is not None:
+            break
+    for _ in range(REQUEST_SETTLE):
+        await FallingEdge(dut.clk)
+
+
 async def small_env(dut, seed):
     desc = Descriptor(fmt=RGBA8, width=64, height=64)
     env = await start_env(dut, [desc], [Sampler()], seed=seed, latency=FILL_LATENCY, jitter=0, interleave=False,
@@ -419,14 +432,7 @@ async def test_refetch_word_lost_before_pending_state_flip(dut):
         assert len(keys) == 1 and fill is not None, f"the quad holds tag lines {keys}, held fills {gate.held}"
         key = keys[0]
         gate.shut = False
-        await FallingEdge(dut.clk)
-        flip_state_parity(dut, *key)
-        for _ in range(WAIT_LIMIT):
-            await FallingEdge(dut.clk)
-            if watch.first[CNT_STATE_PARITY] is not None:
-                break
-        for _ in range(REQUEST_SETTLE):
-            await FallingEdge(dut.clk)
+        await flip_until_counted(dut, watch, key)
         waiting = handle_int(refetch_entry(dut).state_q)
         flip_refetch_word(dut, TWO_BITS)
         released = env.clock.now
@@ -707,14 +713,7 @@ async def test_second_refetch_ahead_of_held_close(dut):
         gate.shut = False
 
         # first flip while A's fill is out, then the fill is let go
-        await FallingEdge(dut.clk)
-        flip_state_parity(dut, *a_key)
-        for _ in range(WAIT_LIMIT):
-            await FallingEdge(dut.clk)
-            if watch.first[CNT_STATE_PARITY] is not None:
-                break
-        for _ in range(REQUEST_SETTLE):
-            await FallingEdge(dut.clk)
+        await flip_until_counted(dut, watch, a_key)
         hold["first"] = True
         released = env.clock.now
         if hit == "pending":
