@@ -42,7 +42,8 @@ module abt_addr_seq
     last_pass   = null_quad || ((probe >= probe_count) && (coarse || !two_levels));
   end
 
-  assign quad_ready = advance[0] && last_pass;
+  // Ready while no quad is valid too, so that it never follows the stale data upstream
+  assign quad_ready = advance[0] && (last_pass || !quad_valid);
 
   // Pass counters
   always_ff @(posedge clk) begin
