@@ -1998,12 +1998,13 @@ has its refetch AR taken at the end of cycle 105. In between, the request
 leaves the data store from a register, the refetch entry takes it, the slot's
 recorded address is read and the AR register is loaded. The latency holds
 whatever other line updates and fills are in flight, even with a fill closing
-in every cycle, as long as the refetch entry is free, the slot's recorded
+in every cycle, as long as the refetch entry is ready, the slot's recorded
 address is valid with good parity, no fill owns the slot and
 ``m_axi_arready`` is high. The AR comes later when
 
 * the refetch entry is still busy with an earlier refetch, which it must close
-  before it takes the new request,
+  before it takes the new request, or that refetch's closing ERROR is still
+  waiting for the update register,
 * a fill still owns the slot (a bad state found while the line's fill is
   outstanding), so the refetch waits for that fill to end,
 * the recorded address is invalid or has bad parity, so the refetch is
@@ -2051,9 +2052,19 @@ ready. The miss table must keep these two rules for this to work:
 * a fill's update for the slot reaches the update register no later than the
   first cycle in which the refetch entry that waits on it is ready.
 
+The refetch entry is ready (``refetch_ready`` high) in a cycle exactly when it
+has no refetch under way and the closing ERROR of its last refetch, if there is
+one, is loaded into the update register at the end of that cycle or was loaded
+earlier. That ERROR waits for as many cycles as bursts complete back to back,
+and the entry is not ready during all of them. It is ready again at the latest
+in the cycle before the ERROR reaches the update register, so the first rule
+holds.
+
 After the PENDING, no other update can reach the slot until the refetch
-closes, because the rewound entry holds the line and the refetch marks the
-slot only once no fill owns it. No rule limits the number of cycles between
+closes, because the rewound entry holds the line, the refetch marks the slot
+only once no fill owns it, and a new refetch is not taken while the closing
+ERROR of the previous one waits. The PENDING of a second refetch can therefore
+never pass the first one's ERROR. No rule limits the number of cycles between
 the request and the PENDING, and the wait does not count them.
 
 Each head entry gets at most two refetches. The third detection on the same

@@ -298,6 +298,20 @@ until the watch ends. A closed fill releases its slot only as its ERROR leaves
 the held register, so a refetch that waits for the slot marks it PENDING after
 that ERROR and never before it.
 
+The refetch's own close needs the same care. The close engine frees the refetch
+entry as it hands the ERROR over, but that ERROR can then wait behind a run of
+completing bursts. A second refetch taken in that time would send its PENDING
+first, and the data store would take the old ERROR as the close of the new
+refetch while its beats and READY were still to come. So the update module
+flags a held refetch close that does not leave in the current cycle
+(``refetch_close_wait``), and the refetch entry keeps ``refetch_ready`` low
+while the flag is up. The ready rises at the latest in the cycle the ERROR
+leaves, a cycle before it reaches the output register, which is what the
+watch needs for a refetch that lost its word before its PENDING. Note that
+``refetch_ready`` now depends on the completing-burst signal of the same cycle.
+That path starts at the R beat register and passes a few gates in the route
+and update modules before it reaches the watch flops of the data store.
+
 The clear point takes every line back at once, so it must not come while any
 fill or refetch can still write a slot. It used to wait for no line to be
 PENDING with good state parity, but one flipped state bit on a line whose fill

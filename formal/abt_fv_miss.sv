@@ -514,6 +514,17 @@ module abt_fv_miss
           assert (dut.u_refetch.kind_q != REFETCH_KIND_BUS);
         end
       end
+
+      // A held refetch close belongs to the entry's last refetch, which has ended, so no PENDING
+      // can be sent ahead of it
+      if (dut.u_close.update_valid) begin
+        assert (dut.u_close.state_q == CLOSE_SEND);
+        assert (!dut.u_close.record_valid_q);
+      end
+      if (dut.u_update.close_valid_q && !dut.u_update.close_fill_q) begin
+        assert (refetch_state == REFETCH_FREE);
+        assert (!dut.u_update.pending_valid_q);
+      end
     end
   end
 
@@ -531,6 +542,10 @@ module abt_fv_miss
       if (dut.u_update.pending_valid_q) begin
         assert (!(dut.r_done && dut.r_refetch));
         assert (!(dut.update_from_close && dut.close_is_refetch));
+      end
+      if (line.refetch_valid && line.refetch_ready) begin
+        assert (!dut.u_update.close_valid_q || dut.u_update.close_fill_q
+                || dut.u_update.close_send);
       end
     end
   end

@@ -60,6 +60,10 @@ module abt_miss_chk
     input logic        [            SLOT_W-1:0]                  pending_slot,
     input logic                                                  close_held,
     input logic        [            SLOT_W-1:0]                  close_slot,
+    input logic                                                  close_held_fill,
+    input logic                                                  close_taken,
+    input logic                                                  close_taken_refetch,
+    input logic                                                  burst_refetch,
     input logic                                                  refetch_update_want,
     input logic                                                  refetch_update_taken,
     input logic                                                  refetch_ar_want
@@ -82,6 +86,12 @@ module abt_miss_chk
   logic [     SLOT_W-1:0] refetch_taken_slot_q;
   logic                   refetch_marked_q;
   logic                   refetch_pending_sent_q;
+  logic                   update_burst;
+  logic                   update_pending;
+  logic                   update_close;
+  logic                   owned_q;
+  logic [     SLOT_W-1:0] owned_slot_q;
+  logic                   owned_close_q;
 
   assign ar_fire = arvalid && arready;
   assign r_fire = rvalid && rready;
@@ -148,6 +158,32 @@ module abt_miss_chk
       end
       if (update_valid && (update_state == LINE_PENDING)) begin
         refetch_pending_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  // Source of the chosen update, in send order
+  assign update_burst   = update_valid && burst_update;
+  assign update_pending = update_valid && !burst_update && pending_held;
+  assign update_close   = update_valid && !burst_update && !pending_held && close_held;
+
+  // Slot marked by the last PENDING sent, until the next update for it. A refetch close counts
+  // as its own only if the close engine handed it over after that PENDING.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned_q <= 1'b0;
+      owned_slot_q <= '0;
+      owned_close_q <= 1'b0;
+    end else begin
+      if (close_taken && close_taken_refetch) begin
+        owned_close_q <= 1'b1;
+      end
+      if (update_pending) begin
+        owned_q <= 1'b1;
+        owned_slot_q <= pending_slot;
+        owned_close_q <= 1'b0;
+      end else if ((update_valid && update_slot == owned_slot_q) || (refetch_valid && refetch_ready)) begin
+        owned_q <= 1'b0;
       end
     end
   end
@@ -319,6 +355,17 @@ module abt_miss_chk
       (refetch_marked_q && update_valid && (update_slot == refetch_taken_slot_q)
        && (update_state != LINE_PENDING))
       |-> refetch_pending_sent_q);
+  // A new refetch waits until the last refetch close has left, so its PENDING cannot pass that
+  // close, and after a PENDING the next update for the slot is that refetch's READY or ERROR
+  a_refetch_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (refetch_valid && refetch_ready)
+      |-> !(close_held && !close_held_fill && (burst_update || pending_held)));
+  a_refetch_owns_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (owned_q && update_valid && update_slot == owned_slot_q)
+      |-> ((update_burst && burst_refetch)
+           || (update_close && !close_held_fill && owned_close_q && update_state == LINE_ERROR)));
   a_pending_before_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       (refetch_marked_q && refetch_ready) |-> refetch_pending_sent_q);
@@ -412,6 +459,10 @@ bind abt_miss abt_miss_chk u_chk (
     .pending_slot(u_update.pending_slot_q),
     .close_held(u_update.close_valid_q),
     .close_slot(u_update.close_slot_q),
+    .close_held_fill(u_update.close_fill_q),
+    .close_taken(update_from_close),
+    .close_taken_refetch(close_is_refetch),
+    .burst_refetch(r_refetch),
     .refetch_update_want(refetch_update_want),
     .refetch_update_taken(update_from_refetch),
     .refetch_ar_want(refetch_ar_want)

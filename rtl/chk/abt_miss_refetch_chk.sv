@@ -7,6 +7,7 @@ module abt_miss_refetch_chk
     input logic [2:0] state,
     input logic       request_valid,
     input logic       request_ready,
+    input logic       close_wait,
     input logic       update_want,
     input logic       update_taken,
     input logic       close_request,
@@ -65,7 +66,8 @@ module abt_miss_refetch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (close_request && !close_done) |=> close_request);
   a_request_free :
-  assert property (@(posedge clk) disable iff (!rst_n) request_ready == (state == STATE_FREE));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_ready == (state == STATE_FREE && !close_wait));
   a_request_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       (request_valid && request_ready) |=> (state == STATE_OWNER));
@@ -79,6 +81,7 @@ bind abt_miss_refetch abt_miss_refetch_chk u_chk (
     .state(state_q),
     .request_valid(request_valid),
     .request_ready(request_ready),
+    .close_wait(close_wait),
     .update_want(update_want),
     .update_taken(update_taken),
     .close_request(close_request),

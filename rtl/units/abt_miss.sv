@@ -140,6 +140,7 @@ module abt_miss
   logic                                close_release;
   logic         [          SLOT_W-1:0] close_release_slot;
   logic                                held_update;
+  logic                                refetch_close_wait;
 
   // Nothing allocated, for the tag stage's clear point
   logic                                idle_q;
@@ -432,6 +433,7 @@ module abt_miss
       .refetch_taken(update_from_refetch),
       .refetch_slot(refetch_slot),
       .held_valid(held_update),
+      .refetch_close_wait(refetch_close_wait),
       .update_valid(line.update_valid),
       .update_index(line.update_index),
       .update_state(line.update_state),
@@ -542,6 +544,7 @@ module abt_miss
       .request_slot(line.refetch_slot),
       .request_va(line.refetch_line_va),
       .request_va_bad(line.refetch_va_bad),
+      .close_wait(refetch_close_wait),
       .slot(refetch_slot),
       .slot_owned(refetch_owned),
       .pa_good(pa_good),

@@ -18,6 +18,7 @@ module abt_miss_refetch
     input  logic [   SLOT_W-1:0] request_slot,
     input  logic [LINE_VA_W-1:0] request_va,
     input  logic                 request_va_bad,
+    input  logic                 close_wait,
 
     // Slot owner and recorded address
     output logic [   SLOT_W-1:0] slot,
@@ -120,7 +121,8 @@ module abt_miss_refetch
   logic                                  stop;
   logic                                  beat_last;
 
-  assign request_ready = (state_q == REFETCH_FREE);
+  // A free entry waits while its last close is still held in the update unit
+  assign request_ready = (state_q == REFETCH_FREE) && !close_wait;
 
   // Request word and address with SECDED
   abt_secded_enc u_word_enc (
@@ -224,7 +226,7 @@ module abt_miss_refetch
       unique case (state_q)
         REFETCH_FREE: begin
           drop_q <= 1'b0;
-          if (request_valid) begin
+          if (request_valid && request_ready) begin
             state_q <= REFETCH_OWNER;
           end
         end

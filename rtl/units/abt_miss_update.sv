@@ -34,6 +34,9 @@ module abt_miss_update
     // A close or refetch update is registered and not yet sent
     output logic held_valid,
 
+    // The refetch's own close is registered and stays there this cycle
+    output logic refetch_close_wait,
+
     // Line interface, one registered copy per tag bank
     output logic        [TAG_BANKS-1:0]                  update_valid,
     output logic        [TAG_BANKS-1:0][TAG_INDEX_W-1:0] update_index,
@@ -98,6 +101,11 @@ module abt_miss_update
   assign close_release_slot = close_slot_q;
 
   assign held_valid = pending_valid_q || close_valid_q;
+
+  // The refetch entry takes no new request until its last close has left. A PENDING of the next
+  // refetch would otherwise pass that ERROR, and the data store would take it as the close of the
+  // new refetch.
+  assign refetch_close_wait = close_valid_q && !close_fill_q && !close_send;
 
   // Update chosen this cycle, before the output register
   logic                     next_valid;

@@ -989,6 +989,91 @@ async def refetch_lost_before_pending(dut):
 
 
 @cocotb.test()
+async def refetch_close_held(dut):
+    """A refetch whose word is lost after its PENDING closes the line with the data flag, and that
+    ERROR waits in the update unit behind completed bursts while a second refetch of the line is
+    already asked for. The second request is taken only in the cycle the ERROR leaves, so its
+    PENDING follows that ERROR and cannot be mistaken for the start of the first refetch's close."""
+    bench = Bench(dut, seed=41)
+    await bench.start()
+    miss = dut.u_miss.u_unit
+    rng = random.Random(13)
+    lines = random_lines(bench, rng, 101)
+    target = lines[0]
+    bench.allocate(*target)
+    await bench.settle()
+
+    # First beats of 100 fills, then a quiet R channel until the case is set up, then the
+    # refetch's beats and the fills' last beats with one quiet cycle in six, so that a close
+    # is taken in a quiet cycle and then held behind completed bursts
+    bench.axi_latency = (5, 5)
+    phase = {"name": "first", "count": 0}
+
+    def pick(due):
+        fills = [b for b in due if b["id"] < ARID_REFETCH]
+        if phase["name"] == "first":
+            firsts = [b for b in fills if b["sent"] == 0]
+            return firsts[0] if firsts else None
+        if phase["name"] == "quiet":
+            return None
+        phase["count"] += 1
+        if phase["count"] % 6 == 0:
+            return None
+        refetches = [b for b in due if b["id"] == ARID_REFETCH]
+        lasts = [b for b in fills if b["sent"] == 1]
+        return (refetches + lasts + due)[0]
+
+    bench.slave_pick = pick
+    for slot, line_va in lines[1:]:
+        bench.allocate(slot, line_va)
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        started = [b for b in bench.bursts if b["id"] < ARID_REFETCH and b["sent"] == 1]
+        if len(started) == 100:
+            break
+    assert len(started) == 100, f"{len(started)} fills sent their first beat"
+    phase["name"] = "quiet"
+
+    # Cycles in which the second request waits on a free entry whose close is still held
+    held = {"waits": 0}
+
+    async def watch_held():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if (int(dut.refetch_valid.value) and not int(dut.refetch_ready.value)
+                    and int(miss.u_refetch.state_q.value) == 0
+                    and int(miss.u_update.close_valid_q.value)):
+                held["waits"] += 1
+
+    cocotb.start_soon(watch_held())
+
+    # First refetch: PENDING, AR, then its word is lost before its beats
+    bench.refetch(*target)
+    while int(miss.u_refetch.state_q.value) != 6:
+        await RisingEdge(dut.clk)
+    miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x6
+    bench.expect[target[0]][-1]["final"] = (LINE_ERROR, 0, 1)
+
+    # Second refetch of the same line, asked for while the first closes
+    bench.refetch(*target)
+    phase["name"] = "last"
+    await bench.settle()
+
+    slot_updates = [u for u in bench.updates if u[1] == target[0]]
+    error_cycle = slot_updates[-3][0]
+    taken = bench.refetch_taken_log[-1][0]
+    dut._log.info(f"updates of the slot {slot_updates}, second request taken at {taken},"
+                  f" {held['waits']} cycles held")
+    assert [u[2] for u in slot_updates[-4:]] == [LINE_PENDING, LINE_ERROR, LINE_PENDING,
+                                                 LINE_READY], slot_updates
+    assert held["waits"] > 0, "the first close was never held with the second request waiting"
+    assert taken == error_cycle - 1, f"second request taken at {taken}, first ERROR at {error_cycle}"
+    assert bench.events[CNT_META_ERROR] == 1 and bench.events[CNT_REFETCH] == 2
+    bench.check()
+
+
+@cocotb.test()
 async def meta_errors_together(dut):
     """Two uncorrectable words found in one cycle count META_ERROR twice: a fill whose slot
     reference is lost drops its first beat in the cycle in which the refetch waiting for that fill
