@@ -599,6 +599,26 @@ error handling table.
        before its beats, so the fill closes the line with the data flag.
        META_ERROR takes the place of BUS_ERROR, and a DATA_ERROR quad has a
        FAULT_DATA record naming the line.
+   * - ``test_second_refetch_ahead_of_held_close``
+     - Three faults on one line A, the case that the tag pipeline model found.
+       A's state parity is flipped while its fill is held, so the first
+       refetch R1 waits for the fill and marks A PENDING once the fill has
+       closed it READY. R1 then loses its request word and closes A with
+       ERROR and the data flag, while 6 or 16 other fills close on
+       consecutive cycles and keep that ERROR in the miss table. A's state
+       parity is flipped again, so the head asks for a second refetch R2.
+       The rounds sweep the second flip from 24 cycles before R1's last
+       beat to 19 after it, flip R1's word before its AR, and hold the
+       run's last one to five fills back by one to six cycles. The order of
+       A's updates is read from the update register of the line interface
+       (``update_valid`` and ``update_state`` of ``line``). No PENDING may
+       follow a PENDING before that refetch's close. With R2, the quad must
+       return the model's data after R2's READY, A must end READY and a
+       later quad on A must return the model's data (STATE_PARITY 2,
+       REFETCH 2, META_ERROR 1). Without R2, the quad returns DATA_ERROR
+       with a FAULT_DATA record naming A (STATE_PARITY 1, REFETCH 1,
+       META_ERROR 1). At least one round must detect the second bad state
+       before R1's ERROR reaches the update register. It runs in about 30 s.
 
 A round that hangs fails the test by the watchdog, and the rounds after it
 do not run. Each round clears the texel cache at its end, so that a line left

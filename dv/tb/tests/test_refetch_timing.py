@@ -1,4 +1,4 @@
-"""Refetch AR timing alone and behind a run of completed fills, and two faults on the line of one refetch."""
+"""Refetch AR timing alone and behind a run of completed fills, and faults on the line of one or two refetches."""
 import cocotb
 from cocotb.triggers import FallingEdge
 
@@ -12,6 +12,9 @@ from tmu_env.inject import (
     CNT_META_ERROR,
     CNT_REFETCH,
     CNT_STATE_PARITY,
+    LINE_ERROR,
+    LINE_PENDING,
+    LINE_READY,
     REFETCH_AR_LATENCY,
     REFETCH_ID,
     DataStore,
@@ -22,6 +25,7 @@ from tmu_env.inject import (
     flip_state_parity,
     handle_int,
     line_state,
+    line_update,
     refetch_entry,
     rewind_probe,
     texel_quad,
@@ -32,7 +36,7 @@ from tmu_env.preload import error_counter_flop
 from tmu_env.registers import CNT_BUS_ERROR
 from tmu_env.stimulus import warp
 from tmu_env.tiles import set_of, tile_quad, tile_va
-from tmu_env.timing import BurstGate
+from tmu_env.timing import NEVER, BurstGate
 
 INV_TEXEL_CACHE = 1
 INV_TLB = 4
@@ -49,6 +53,19 @@ REQUEST_SETTLE = 8
 # fill releases after the state flip, across the head check and the refetch request
 RELEASE_OFFSETS = tuple(range(0, 16)) + (24, 40)
 TWO_BITS = [4, 5]
+# fills that end back to back behind the first refetch's beats, and second state flips against its last beat
+HELD_CLOSE_RUNS = {16: (-24, -10, -3, 0, 8, 12, 14, 15, 17, 18, 19), 6: (-24, -6, 0, 3, 5, 7, 8, 9)}
+# cycles from the first refetch's AR to the release of its beats and of the fill run
+REFETCH_HOLD = 40
+# the run's last fills (gap, count) held back from the rest, with the second flip well ahead of R1's close
+TAILS = ((1, 1), (2, 1), (3, 1), (4, 1), (6, 1), (2, 2), (2, 5), (3, 3), (1, 3), (1, 2), (1, 5))
+TAIL_OFFSET = -10
+# the second request taken in the cycle in which R1's ERROR is in the update register, run last
+SAME_CYCLE_OFFSET = 16
+# second state flips against R1's PENDING when R1 loses its word as the PENDING goes out
+PENDING_OFFSETS = (1, 2, 3, 5, 8)
+# A's fill let go this many cycles before the run's last beats start
+PENDING_LEAD = 4
 
 
 class PortWatch:
@@ -589,3 +606,258 @@ async def test_state_refetch_behind_lost_fill_entry(dut):
     follows the fill. A DATA_ERROR quad has a FAULT_DATA record naming the line.
     """
     await state_refetch_behind_failing_fill(dut, 94, "entry")
+
+
+# A second refetch against the held close of the first
+
+def update_problems(updates):
+    """Updates for the line after a refetch's PENDING that come before that refetch's close."""
+    problems = []
+    for (cycle, state, _), (later, next_state, flag) in zip(updates, updates[1:]):
+        if state == LINE_PENDING and next_state == LINE_PENDING:
+            problems.append(f"a second PENDING in cycle {later} before the close of the PENDING of cycle {cycle}")
+    return problems
+
+
+@cocotb.test()
+async def test_second_refetch_ahead_of_held_close(dut):
+    """A refetch that lost its word closes with ERROR behind a fill run while a second refetch of its line starts.
+
+    Each round sends one quad on a new line A with its fill held, then a run of quads on other
+    new lines whose fills are held as well. A's state parity is flipped, so the head check counts
+    STATE_PARITY and its refetch R1 waits for A's fill. The fill is let go, it closes A READY and
+    R1 marks A PENDING. Once R1's AR is taken, two bits of the refetch entry's word are flipped,
+    so R1 drops its beats and closes A with ERROR and the data flag. R1's beats and the fill run
+    are let go REFETCH_HOLD cycles after that AR, the fills' first beats first, then R1's beats,
+    then the fills' last beats on consecutive cycles, so fills close in the cycles in which R1's
+    ERROR waits to be sent. A's state parity is flipped again at an offset from R1's last beat,
+    so the head check counts STATE_PARITY again and requests a second refetch R2.
+
+    The rounds sweep that offset for two run lengths. Further rounds flip R1's word in the cycle
+    in which its PENDING is in the update register, before its AR (R1 then has no AR, and the
+    held AR is R2's), and with the run already closing, or hold the run's last fills back by a
+    cycle or more, so that a fill closes again after R1's ERROR was about to be sent. The last
+    round has R2's request taken in the cycle in which R1's ERROR is in the update register.
+
+    After a refetch's PENDING no other update may reach the line until that refetch closes. With
+    R2 the quad must return the model's data after R2's own closing update, A must end READY, and
+    a later quad on A must return the model's data (STATE_PARITY 2, REFETCH 2, META_ERROR 1).
+    Without R2 the quad returns DATA_ERROR with a FAULT_DATA record naming A (STATE_PARITY 1,
+    REFETCH 1, META_ERROR 1). The block must not hang, and at least one round must have its
+    second detection before R1's ERROR reaches the update register.
+    """
+    desc = Descriptor(fmt=RGBA8, width=1024, height=512)
+    small = Descriptor(fmt=RGBA8, width=64, height=64)
+    env = await start_env(dut, [desc, small], [Sampler()], seed=96, page=PAGE_64K, latency=FILL_LATENCY, jitter=0,
+                          interleave=True, walk_latency=WALK_LATENCY, walk_jitter=0, watchdog_cycles=3000)
+    gate = BurstGate(env.memory)
+    memory = env.memory
+    await env.invalidate(INV_TEXEL_CACHE | INV_TLB)
+    await zero_counters(env)
+    allowed = allow_status(env, DATA_ERROR, FAULT_DATA)
+    longest = max(HELD_CLOSE_RUNS)
+    tiles = spread_tiles(desc, None, longest, 4)
+    pas = [env.mmu.translate(tile_va(desc, tile)) for tile in tiles]
+    quads = [tile_quad(desc, tile) for tile in tiles]
+
+    # the first refetch AR of a round is held, and the fills of the run go in two passes
+    held = []
+    hold = {"first": False, "tail": (0, 0)}
+    first = {"pa": None}
+    order = {}
+
+    def hold_refetch(kind, burst):
+        if kind == "ar" and burst.arid == REFETCH_ID and hold["first"]:
+            hold["first"] = False
+            burst.ready_cycle = NEVER
+            held.append(burst)
+        # the run's last fills wait when the one before them ends
+        gap, count = hold["tail"]
+        if kind == "r" and gap and order.get(burst.addr) == len(order) - count - 1:
+            for fill in memory.pending:
+                if order.get(fill.addr, -1) >= len(order) - count:
+                    fill.ready_cycle = env.clock.now + gap
+
+    def run_order(eligible):
+        def rank(burst):
+            if burst.arid == REFETCH_ID:
+                return (0, len(order))
+            if burst.addr == first["pa"]:
+                return (-1, 0)
+            if burst.addr in order:
+                return (burst.sent, order[burst.addr])
+            return (2, 0)
+
+        return min(eligible, key=rank)
+
+    memory.listeners.append(hold_refetch)
+    memory.pick = run_order
+    rounds = [("ar", run, offset, (0, 0)) for run, offsets in HELD_CLOSE_RUNS.items() for offset in offsets]
+    rounds += [("pending", longest, offset, (0, 0)) for offset in PENDING_OFFSETS]
+    rounds += [("ar", longest, TAIL_OFFSET, tail) for tail in TAILS]
+    rounds.append(("ar", longest, SAME_CYCLE_OFFSET, (0, 0)))
+    reached = []
+    problems = []
+    for number, (hit, run, offset, tail) in enumerate(rounds):
+        a_quad = dict(round_quad(small, number), desc=1)
+        a_beats = warp(number % 32, [a_quad])
+        line = Line(env, a_beats[0])
+        allowed.clear()
+        allowed.add(line.va)
+        first["pa"] = line.pa
+        hold["tail"] = tail
+        order.clear()
+        order.update({pa: index for index, pa in enumerate(pas[:run])})
+        held.clear()
+        marks = len(memory.completed)
+
+        # A's fill held with the run's fills behind it
+        watch = PortWatch(env, [CNT_STATE_PARITY])
+        idle = count_snapshot(dut)
+        gate.shut = True
+        env.send_warp(a_beats)
+        keys = await settled(env, idle, lambda: len(gate.held) == 1)
+        a_fill = gate.find(line.pa)
+        assert len(keys) == 1 and a_fill is not None, f"A's quad holds tag lines {keys}, held fills {gate.held}"
+        a_key = keys[0]
+        run_warps = [warp(48 + part, quads[8 * part : min(8 * part + 8, run)]) for part in range((run + 7) // 8)]
+        for beats in run_warps:
+            env.send_warp(beats)
+        await settled(env, idle, lambda: len(gate.held) == run + 1, settle=30)
+        fills = [gate.find(pa) for pa in pas[:run]]
+        assert None not in fills, f"held fills {sorted(hex(burst.addr) for burst in gate.held)}"
+        gate.shut = False
+
+        # first flip while A's fill is out, then the fill is let go
+        await FallingEdge(dut.clk)
+        flip_state_parity(dut, *a_key)
+        for _ in range(WAIT_LIMIT):
+            await FallingEdge(dut.clk)
+            if watch.first[CNT_STATE_PARITY] is not None:
+                break
+        for _ in range(REQUEST_SETTLE):
+            await FallingEdge(dut.clk)
+        hold["first"] = True
+        released = env.clock.now
+        if hit == "pending":
+            # A's beats ahead of the run's last beats, so that R1's PENDING comes as the run closes
+            for fill in fills:
+                gate.release(fill, released + 1)
+            released += run - PENDING_LEAD
+        gate.release(a_fill, released + 1)
+        updates = []
+        states = [line_state(dut, *a_key)]
+        events = {}
+
+        def on_cycle(now, a_key=a_key, updates=updates, states=states, events=events, run=run, offset=offset,
+                     fills=fills, hit=hit, a_beats=a_beats):
+            update = line_update(dut, *a_key)
+            if update is not None:
+                updates.append((now, *update))
+                dut._log.info(f"A's update (state, flag) {update} in cycle {now}, refetch AR {refetch_list(watch)},"
+                              f" detections {watch.detections}")
+                # logged at once, as a checker that stops the simulation ends the round before its summary
+                for problem in update_problems(updates[-2:]):
+                    dut._log.error(f"A's updates: {problem}")
+            state = line_state(dut, *a_key)
+            if state != states[-1]:
+                states.append(state)
+            result = getattr(a_beats[0], "result", None)
+            if result is not None and "result" not in events:
+                events["result"] = now
+                dut._log.info(f"A's quad returned status {result.status} in cycle {now}")
+            if hit == "pending":
+                if update is not None and update[0] == LINE_PENDING and "word" not in events:
+                    flip_refetch_word(dut, TWO_BITS)
+                    events["word"] = now
+                    events["due"] = now + offset
+                if held and "release" not in events:
+                    events["release"] = now + REFETCH_HOLD
+                    held[0].ready_cycle = now + REFETCH_HOLD
+            elif watch.refetch_ars and "word" not in events and held:
+                flip_refetch_word(dut, TWO_BITS)
+                start = now + REFETCH_HOLD
+                events["word"] = now
+                events["release"] = start
+                events["due"] = start + run + 2 + offset
+                held[0].ready_cycle = start
+                for fill in fills:
+                    gate.release(fill, start)
+            if events.get("due") == now:
+                flip_state_parity(dut, *a_key)
+                events["flip"] = (now, state)
+
+        watch.listeners.append(on_cycle)
+        await env.wait_done(20000)
+        watch.running = False
+
+        # what the round reached
+        status = statuses(a_beats)[0]
+        result_cycle = getattr(a_beats[0].result, "cycle", None)
+        completed = memory.completed[marks:]
+        refetch_lasts = [cycle for cycle, arid, _, _ in completed if arid == REFETCH_ID]
+        lasts = sorted(cycle for cycle, arid, addr, _ in completed if arid < REFETCH_ID and addr in order)
+        r1_close = next((cycle for cycle, state, flag in updates if state == LINE_ERROR and flag), None)
+        second = [cycle for cycle in watch.detections if "word" in events and cycle > events["word"]]
+        pending_order = [cycle for cycle, state, _ in updates if state == LINE_PENDING]
+        note = f"word lost at {hit}, run {run}, offset {offset}" + (f", tail (gap, count) {tail}" if tail[0] else "")
+        dut._log.info(f"{note}: A at tag line {a_key}, fill let go in cycle {released}, R1 word hit in cycle"
+                      f" {events.get('word')}, R1 and run let go for {events.get('release')}, refetch AR {refetch_list(watch)}, refetch"
+                      f" last beats {refetch_lasts}, run last beats {lasts[:1]} to {lasts[-1:]}, detections"
+                      f" {watch.detections}, second flip (cycle, state) {events.get('flip')}, updates (cycle,"
+                      f" state, flag) {updates}, states {states}, quad status {status} in cycle {result_cycle}")
+        found = []
+        if "word" not in events:
+            found.append("R1's word was never hit, as neither its PENDING nor its AR was seen")
+        if "flip" not in events:
+            found.append("the second state flip was never made")
+        if second and r1_close is not None and second[0] < r1_close:
+            reached.append(note)
+            if len(pending_order) >= 2 and pending_order[1] < r1_close:
+                dut._log.info(f"{note}: R2's PENDING in cycle {pending_order[1]} went out ahead of R1's ERROR in"
+                              f" cycle {r1_close}")
+        found += update_problems(updates)
+        # R1 has no AR when its word is lost before the AR issues
+        refetches = len(pending_order)
+        ars = refetches if hit == "ar" else refetches - 1
+        if refetches == 2:
+            want = {CNT_STATE_PARITY: 2, CNT_REFETCH: 2, CNT_META_ERROR: 1}
+            if status != OK:
+                found.append(f"quad status {status} after a second refetch, expected the model's data")
+            if updates and result_cycle is not None and result_cycle <= updates[-1][0]:
+                found.append(f"quad result in cycle {result_cycle}, before the last update of A in cycle"
+                             f" {updates[-1][0]}")
+            if not updates or updates[-1][1:] != (LINE_READY, 0):
+                found.append(f"A's last update {updates[-1:]}, expected R2's READY")
+        else:
+            want = {CNT_STATE_PARITY: 1, CNT_REFETCH: 1, CNT_META_ERROR: 1}
+            if status != DATA_ERROR:
+                found.append(f"quad status {status} without a second refetch, expected DATA_ERROR")
+        found += await verdict(env, want)
+        if refetches not in (1, 2):
+            found.append(f"{refetches} PENDING updates of A, expected one or two")
+        if [addr for _, addr in watch.refetch_ars] != [line.pa] * ars:
+            found.append(f"refetch AR {refetch_list(watch)}, expected {ars} to PA {line.pa:#x}")
+
+        # A read again after a second refetch
+        if refetches == 2:
+            allowed.clear()
+            again = warp(32 + number % 16, [a_quad])
+            env.send_warp(again)
+            await env.wait_done(20000)
+            if statuses(again)[0] != OK:
+                found.append(f"a later quad on A returned {statuses(again)[0]}, expected the model's data")
+            try:
+                env.check()
+            except AssertionError as error:
+                found.append(f"later quad: {str(error).splitlines()[0]}")
+        for problem in found:
+            dut._log.error(f"{note}: {problem}")
+        problems += await end_round(env, note, found)
+
+    memory.pick = None
+    dut._log.info(f"second detection before R1's close in rounds {reached}")
+    if not reached:
+        problems.append("no round had its second detection before R1's ERROR reached the update register")
+    assert not problems, " | ".join(problems)
+    await env.finish()

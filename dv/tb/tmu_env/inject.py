@@ -510,3 +510,26 @@ class RateInjector:
                     else:
                         self.singles += 1
         return doubles
+
+
+TAG_INDEX_BITS = 6
+LINE_PENDING = 1
+LINE_READY = 2
+LINE_ERROR = 3
+
+
+def line_update(dut, bank, line):
+    """The miss table's state update for one tag line as the update register holds it this cycle.
+
+    Returns (state, data flag), or None when the register holds no update for the line. The
+    register is read where it leaves the miss table, in the line interface of the top (line).
+    """
+    port = dut.line
+    valid = handle_int(port.update_valid)
+    if valid is None or not (valid >> bank) & 1:
+        return None
+    index = (handle_int(port.update_index) >> (TAG_INDEX_BITS * bank)) & ((1 << TAG_INDEX_BITS) - 1)
+    if index != line:
+        return None
+    state = (handle_int(port.update_state) >> (2 * bank)) & 3
+    return state, (handle_int(port.update_data_error) >> bank) & 1
