@@ -802,10 +802,11 @@ async def test_second_refetch_ahead_of_held_close(dut):
         pending_order = [cycle for cycle, state, _ in updates if state == LINE_PENDING]
         note = f"word lost at {hit}, run {run}, offset {offset}" + (f", tail (gap, count) {tail}" if tail[0] else "")
         dut._log.info(f"{note}: A at tag line {a_key}, fill let go in cycle {released}, R1 word hit in cycle"
-                      f" {events.get('word')}, R1 and run let go for {events.get('release')}, refetch AR {refetch_list(watch)}, refetch"
-                      f" last beats {refetch_lasts}, run last beats {lasts[:1]} to {lasts[-1:]}, detections"
-                      f" {watch.detections}, second flip (cycle, state) {events.get('flip')}, updates (cycle,"
-                      f" state, flag) {updates}, states {states}, quad status {status} in cycle {result_cycle}")
+                      f" {events.get('word')}, R1 and run let go for {events.get('release')}, refetch AR"
+                      f" {refetch_list(watch)}, refetch last beats {refetch_lasts}, run last beats {lasts[:1]} to"
+                      f" {lasts[-1:]}, detections {watch.detections}, second flip (cycle, state) {events.get('flip')},"
+                      f" updates (cycle, state, flag) {updates}, states {states}, quad status {status} in cycle"
+                      f" {result_cycle}")
         found = []
         if "word" not in events:
             found.append("R1's word was never hit, as neither its PENDING nor its AR was seen")
