@@ -988,18 +988,25 @@ async def refetch_lost_before_pending(dut):
     bench.check()
 
 
-@cocotb.test()
-async def refetch_close_held(dut):
-    """A refetch whose word is lost after its PENDING closes the line with the data flag, and that
-    ERROR waits in the update unit behind completed bursts while a second refetch of the line is
-    already asked for. The second request is taken only in the cycle the ERROR leaves, so its
-    PENDING follows that ERROR and cannot be mistaken for the start of the first refetch's close."""
-    bench = Bench(dut, seed=41)
+async def held_close_case(dut, seed, translate):
+    """Runs a first refetch of one line to its close while a second refetch of the line waits.
+
+    The first refetch's ERROR is taken by the update unit in a quiet cycle of the R channel and
+    then held behind completed bursts. Returns the updates of the line, the cycle in which the
+    second request was taken and the number of cycles it waited on a free entry.
+    """
+    bench = Bench(dut, seed=seed)
     await bench.start()
     miss = dut.u_miss.u_unit
-    rng = random.Random(13)
+    rng = random.Random(seed)
     lines = random_lines(bench, rng, 101)
     target = lines[0]
+    if translate:
+        # A page of its own that faults, so the line has no recorded address and both
+        # refetches translate and fault again
+        vpn = 0x0F0F0F0F0
+        bench.faults.add(vpn)
+        target = (target[0], (vpn << 5) | 1)
     bench.allocate(*target)
     await bench.settle()
 
@@ -1048,29 +1055,56 @@ async def refetch_close_held(dut):
 
     cocotb.start_soon(watch_held())
 
-    # First refetch: PENDING, AR, then its word is lost before its beats
+    # First refetch: PENDING, then a translation that faults, or its word is lost before its
+    # beats; the second refetch of the line is asked for while the first closes
     bench.refetch(*target)
-    while int(miss.u_refetch.state_q.value) != 6:
-        await RisingEdge(dut.clk)
-    miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x6
-    bench.expect[target[0]][-1]["final"] = (LINE_ERROR, 0, 1)
-
-    # Second refetch of the same line, asked for while the first closes
+    if translate:
+        while int(miss.u_refetch.state_q.value) != 4:
+            await RisingEdge(dut.clk)
+    else:
+        while int(miss.u_refetch.state_q.value) != 6:
+            await RisingEdge(dut.clk)
+        miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x6
+        bench.expect[target[0]][-1]["final"] = (LINE_ERROR, 0, 1)
     bench.refetch(*target)
     phase["name"] = "last"
     await bench.settle()
 
     slot_updates = [u for u in bench.updates if u[1] == target[0]]
-    error_cycle = slot_updates[-3][0]
     taken = bench.refetch_taken_log[-1][0]
     dut._log.info(f"updates of the slot {slot_updates}, second request taken at {taken},"
                   f" {held['waits']} cycles held")
+    bench.check()
+    return slot_updates, taken, held["waits"], bench
+
+
+@cocotb.test()
+async def refetch_close_held(dut):
+    """A refetch whose word is lost after its PENDING closes the line with the data flag, and that
+    ERROR waits in the update unit behind completed bursts while a second refetch of the line is
+    already asked for. The second request is taken only in the cycle the ERROR leaves, so its
+    PENDING follows that ERROR and cannot be mistaken for the start of the first refetch's close."""
+    slot_updates, taken, waits, bench = await held_close_case(dut, 41, translate=False)
+    error_cycle = slot_updates[-3][0]
     assert [u[2] for u in slot_updates[-4:]] == [LINE_PENDING, LINE_ERROR, LINE_PENDING,
                                                  LINE_READY], slot_updates
-    assert held["waits"] > 0, "the first close was never held with the second request waiting"
+    assert waits > 0, "the first close was never held with the second request waiting"
     assert taken == error_cycle - 1, f"second request taken at {taken}, first ERROR at {error_cycle}"
     assert bench.events[CNT_META_ERROR] == 1 and bench.events[CNT_REFETCH] == 2
-    bench.check()
+
+
+@cocotb.test()
+async def refetch_fault_close_held(dut):
+    """The same order when the first refetch translates and faults: its ERROR with the
+    translation flag is held behind completed bursts, and the second refetch of the line is taken
+    in the cycle that ERROR leaves."""
+    slot_updates, taken, waits, bench = await held_close_case(dut, 43, translate=True)
+    error_cycle = slot_updates[-3][0]
+    assert [u[2:] for u in slot_updates[-4:]] == [(LINE_PENDING, 0), (LINE_ERROR, 1),
+                                                  (LINE_PENDING, 0), (LINE_ERROR, 1)], slot_updates
+    assert waits > 0, "the first close was never held with the second request waiting"
+    assert taken == error_cycle - 1, f"second request taken at {taken}, first ERROR at {error_cycle}"
+    assert bench.events[CNT_META_ERROR] == 0 and bench.events[CNT_REFETCH] == 2
 
 
 @cocotb.test()
