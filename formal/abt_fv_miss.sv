@@ -525,6 +525,11 @@ module abt_fv_miss
         assert (refetch_state == REFETCH_FREE);
         assert (!dut.u_update.pending_valid_q);
       end
+
+      // Wait flop, decided a cycle early
+      assert (dut.u_update.close_wait_q == (dut.u_update.close_valid_q
+                                            && !dut.u_update.close_fill_q
+                                            && dut.u_route.valid_q));
     end
   end
 
@@ -543,9 +548,8 @@ module abt_fv_miss
         assert (!(dut.r_done && dut.r_refetch));
         assert (!(dut.update_from_close && dut.close_is_refetch));
       end
-      if (line.refetch_valid && line.refetch_ready) begin
-        assert (!dut.u_update.close_valid_q || dut.u_update.close_fill_q
-                || dut.u_update.close_send);
+      if (dut.u_update.close_valid_q && !dut.u_update.close_fill_q) begin
+        assert (line.refetch_ready == dut.u_update.close_send);
       end
     end
   end

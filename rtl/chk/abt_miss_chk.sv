@@ -61,6 +61,8 @@ module abt_miss_chk
     input logic                                                  close_held,
     input logic        [            SLOT_W-1:0]                  close_slot,
     input logic                                                  close_held_fill,
+    input logic                                                  close_wait,
+    input logic                                                  beat_held,
     input logic                                                  close_taken,
     input logic                                                  close_taken_refetch,
     input logic                                                  burst_refetch,
@@ -361,6 +363,14 @@ module abt_miss_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (refetch_valid && refetch_ready)
       |-> !(close_held && !close_held_fill && (burst_update || pending_held)));
+  // The wait flop matches a held refetch close behind a registered beat, and the entry is ready
+  // exactly in the cycle that close leaves
+  a_refetch_close_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_wait == (close_held && !close_held_fill && beat_held));
+  a_refetch_close_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (close_held && !close_held_fill) |-> (refetch_ready == update_close));
   a_refetch_owns_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       (owned_q && update_valid && update_slot == owned_slot_q)
@@ -460,6 +470,8 @@ bind abt_miss abt_miss_chk u_chk (
     .close_held(u_update.close_valid_q),
     .close_slot(u_update.close_slot_q),
     .close_held_fill(u_update.close_fill_q),
+    .close_wait(refetch_close_wait),
+    .beat_held(r_valid),
     .close_taken(update_from_close),
     .close_taken_refetch(close_is_refetch),
     .burst_refetch(r_refetch),

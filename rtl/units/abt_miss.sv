@@ -141,6 +141,7 @@ module abt_miss
   logic         [          SLOT_W-1:0] close_release_slot;
   logic                                held_update;
   logic                                refetch_close_wait;
+  logic                                r_next_valid;
 
   // Nothing allocated, for the tag stage's clear point
   logic                                idle_q;
@@ -414,11 +415,13 @@ module abt_miss
   // it still reaches the tag stage ahead of the refetch's READY or ERROR.
 
   assign update_from_r = r_done;
+  assign r_next_valid  = m_axi_rvalid && m_axi_rready;
 
   abt_miss_update u_update (
       .clk(clk),
       .rst_n(rst_n),
       .burst_done(r_done),
+      .beat_next(r_next_valid),
       .burst_slot(r_slot),
       .burst_error(r_line_error),
       .close_valid(close_update_valid),

@@ -9,8 +9,9 @@ module abt_miss_update
     input logic clk,
     input logic rst_n,
 
-    // Completed burst
+    // Completed burst, and a beat entering the beat register
     input logic              burst_done,
+    input logic              beat_next,
     input logic [SLOT_W-1:0] burst_slot,
     input logic              burst_error,
 
@@ -34,7 +35,7 @@ module abt_miss_update
     // A close or refetch update is registered and not yet sent
     output logic held_valid,
 
-    // The refetch's own close is registered and stays there this cycle
+    // The refetch's own close is registered and cannot leave this cycle
     output logic refetch_close_wait,
 
     // Line interface, one registered copy per tag bank
@@ -51,19 +52,21 @@ module abt_miss_update
   logic              close_xlate_q;
   logic              close_data_error_q;
   logic              close_fill_q;
+  logic              close_wait_q;
+  logic              close_wait_next;
   logic              pending_send;
   logic              close_send;
 
   // Send order: burst, PENDING, close
   assign pending_send = pending_valid_q && !burst_done;
-  assign close_send = close_valid_q && !burst_done && !pending_valid_q;
+  assign close_send = close_valid_q && !burst_done && !pending_valid_q && !close_wait_q;
 
   // The refetch's PENDING is taken at once, so the refetch's AR never waits on other updates.
   // Its register is always empty by then, because the refetch cannot end before its PENDING has
   // left: its first R beat is a cycle without a completed burst, and its close is not taken
   // while the PENDING waits.
   assign refetch_taken = refetch_want && !pending_valid_q;
-  assign close_taken = close_valid && !burst_done && !pending_valid_q;
+  assign close_taken = close_valid && !burst_done && !pending_valid_q && !close_wait_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,10 +105,22 @@ module abt_miss_update
 
   assign held_valid = pending_valid_q || close_valid_q;
 
-  // The refetch entry takes no new request until its last close has left. A PENDING of the next
-  // refetch would otherwise pass that ERROR, and the data store would take it as the close of the
-  // new refetch.
-  assign refetch_close_wait = close_valid_q && !close_fill_q && !close_send;
+  // The refetch entry takes no new request until its last close has left, or the next PENDING
+  // could pass that ERROR. The entry's ready must come from flops, so a refetch close leaves
+  // only in a cycle without an R beat and the wait is decided a cycle early from the beat
+  // entering the beat register. The entry is then ready exactly in the cycle its close leaves.
+  assign close_wait_next = beat_next && (close_taken ? !close_fill
+                                                     : close_valid_q && !close_fill_q && !close_send);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_wait_q <= 1'b0;
+    end else begin
+      close_wait_q <= close_wait_next;
+    end
+  end
+
+  assign refetch_close_wait = close_wait_q;
 
   // Update chosen this cycle, before the output register
   logic                     next_valid;
