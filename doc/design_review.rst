@@ -387,10 +387,14 @@ update register.
        ERROR, returns DATA_ERROR and releases the line, and R2's READY lands
        on a slot the miss table no longer owns.
      - high
-     - Open. The refetch entry must stay not ready while its own close waits
-       in the held register. That change is not in this release's RTL.
-     - top:test_refetch_timing:test_second_refetch_ahead_of_held_close
-       (listed in dv/known_failures.txt)
+     - The refetch entry is not ready while its own ERROR waits in the held
+       close register, so R2 is taken only as that ERROR leaves. The ready
+       comes from a flop, so a held refetch close leaves only in a cycle
+       without a beat in the R beat register, and the flop is loaded from
+       the beat that enters it.
+     - top:test_refetch_timing:test_second_refetch_ahead_of_held_close,
+       unit:miss:refetch_close_held, unit:miss:refetch_fault_close_held,
+       make formal (miss)
 
 The same review worked through the early read two cycles after a last beat,
 reads while a bank writes another row or the same row, victim choice, the

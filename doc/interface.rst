@@ -2055,10 +2055,10 @@ ready. The miss table must keep these two rules for this to work:
 The refetch entry is ready (``refetch_ready`` high) in a cycle exactly when it
 has no refetch under way and the closing ERROR of its last refetch, if there is
 one, is loaded into the update register at the end of that cycle or was loaded
-earlier. That ERROR waits for as many cycles as bursts complete back to back,
-and the entry is not ready during all of them. It is ready again at the latest
-in the cycle before the ERROR reaches the update register, so the first rule
-holds.
+earlier. That ERROR is loaded only at the end of a cycle that does not follow
+an R handshake, so it waits as long as R beats arrive back to back, and the
+entry is not ready during all of that time. The entry is ready in the cycle
+before the ERROR reaches the update register, so the first rule holds.
 
 After the PENDING, no other update can reach the slot until the refetch
 closes, because the rewound entry holds the line, the refetch marks the slot

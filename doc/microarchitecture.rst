@@ -302,15 +302,19 @@ The refetch's own close needs the same care. The close engine frees the refetch
 entry as it hands the ERROR over, but that ERROR can then wait behind a run of
 completing bursts. A second refetch taken in that time would send its PENDING
 first, and the data store would take the old ERROR as the close of the new
-refetch while its beats and READY were still to come. So the update module
-flags a held refetch close that does not leave in the current cycle
-(``refetch_close_wait``), and the refetch entry keeps ``refetch_ready`` low
-while the flag is up. The ready rises at the latest in the cycle the ERROR
-leaves, a cycle before it reaches the output register, which is what the
-watch needs for a refetch that lost its word before its PENDING. Note that
-``refetch_ready`` now depends on the completing-burst signal of the same cycle.
-That path starts at the R beat register and passes a few gates in the route
-and update modules before it reaches the watch flops of the data store.
+refetch while its beats and READY were still to come. So the refetch entry
+keeps ``refetch_ready`` low while its own ERROR waits in the held register.
+
+The data store still needs the entry ready in the cycle before that ERROR
+reaches the output register, and ``refetch_ready`` goes to the watch flops of
+the data store, so it must leave the miss table from flops. A completed burst
+is only known in its own cycle, so the update module cannot tell a cycle ahead
+whether the ERROR will leave. We turn the rule around instead. A held refetch
+close leaves only in a cycle with no beat in the R beat register, and the wait
+flop (``close_wait_q``) is loaded from the beat that enters that register. The
+entry is then ready in exactly the cycle its ERROR leaves. The cost is a few
+cycles for the ERROR, and for any fill close behind it, while R beats arrive
+back to back.
 
 The clear point takes every line back at once, so it must not come while any
 fill or refetch can still write a slot. It used to wait for no line to be
