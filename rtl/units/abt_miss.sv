@@ -140,6 +140,8 @@ module abt_miss
   logic                                close_release;
   logic         [          SLOT_W-1:0] close_release_slot;
   logic                                held_update;
+  logic                                refetch_close_wait;
+  logic                                r_next_valid;
 
   // Nothing allocated, for the tag stage's clear point
   logic                                idle_q;
@@ -413,11 +415,13 @@ module abt_miss
   // it still reaches the tag stage ahead of the refetch's READY or ERROR.
 
   assign update_from_r = r_done;
+  assign r_next_valid  = m_axi_rvalid && m_axi_rready;
 
   abt_miss_update u_update (
       .clk(clk),
       .rst_n(rst_n),
       .burst_done(r_done),
+      .beat_next(r_next_valid),
       .burst_slot(r_slot),
       .burst_error(r_line_error),
       .close_valid(close_update_valid),
@@ -432,6 +436,7 @@ module abt_miss
       .refetch_taken(update_from_refetch),
       .refetch_slot(refetch_slot),
       .held_valid(held_update),
+      .refetch_close_wait(refetch_close_wait),
       .update_valid(line.update_valid),
       .update_index(line.update_index),
       .update_state(line.update_state),
@@ -542,6 +547,7 @@ module abt_miss
       .request_slot(line.refetch_slot),
       .request_va(line.refetch_line_va),
       .request_va_bad(line.refetch_va_bad),
+      .close_wait(refetch_close_wait),
       .slot(refetch_slot),
       .slot_owned(refetch_owned),
       .pa_good(pa_good),
