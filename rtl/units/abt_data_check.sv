@@ -222,7 +222,7 @@ module abt_data_check
   always_comb begin
     watch_seen = 1'b0;
     for (int index = 0; index < TAG_BANKS; index++) begin
-      if (rd_valid && head_line_valid[index] && head_slot[index] == watch_slot_q
+      if (watch_valid_q && rd_valid && head_line_valid[index] && head_slot[index] == watch_slot_q
           && !head_state_bad[index] && head_state[index] == LINE_PENDING) begin
         watch_seen = 1'b1;
       end
