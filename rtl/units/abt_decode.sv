@@ -154,7 +154,8 @@ module abt_decode
     decoded.texel = picked.texel;
     for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
       decoded.color[texel] = terms[texel];
-      if (!picked.texel[texel].valid || picked.texel[texel].border) begin
+      if (!picked.texel[texel].valid || picked.texel[texel].border
+          || picked.texel[texel].corner) begin
         decoded.color[texel] = '0;
       end
     end
