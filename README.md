@@ -80,12 +80,11 @@ line reaches, and a mutant row first runs the case that killed it in the
 table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
-the whole of `.ci/run` took 16 minutes (961 s wall, 79 CPU-minutes of user and
-system time) on an 8-core machine with a synthesis running beside it, and the
-suite under coverage 429 s of that. Pinned to two cores (`taskset -c 0,1`)
-on the same machine, with the other jobs kept off those cores, it took 38
-minutes (2,296 s wall, 72 CPU-minutes), the suite under coverage 1,297 s of
-that. Before these cuts the same script used 183 CPU-minutes.
+pinned to six of the machine's eight cores (`taskset -c 0-5`) with the
+whole-block synthesis running on the other two, the whole of `.ci/run` took
+19 minutes (1,114 s wall, 79 CPU-minutes of user and system time). Before the
+last changes of this release, pinned to two cores (`taskset -c 0,1`), it took
+38 minutes.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
 
@@ -126,11 +125,11 @@ Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 97.43% | make coverage |
-| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.31% | make coverage |
+| RTL line coverage over the whole suite, checkers excluded | 90% | 97.49% | make coverage |
+| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.27% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
-| Murphi models, each within five minutes | pass | all four runs pass: line protocol 1,221,828 states in 28 s, tag pipeline with the update register and the miss table's idle flag 865,125 states in 195 s, the same with a texel cache invalidate 476,103 states in 62 s, and with a sub-pass that allocates and waits while its PENDING line's state flips 187,598 states in 31 s; with the old clear condition the last run fails after 4 steps | make model |
+| Murphi models, each within five minutes | pass | all five runs pass: line protocol 1,221,828 states in 15 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 154 s; two errors with the refetch's lost request word, 448,731 states in 77 s; a texel cache invalidate, 688,210 states in 90 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 70 s. With three errors (not a `make model` run) the model finds the held-close case of the known issues | make model |
 | Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29) | make mutants |
 
 The mutant table holds 38 rows. The lines of M01, M07, M10, M14, M17 and M20
@@ -151,19 +150,18 @@ synthesized on its own from the same config and SDC through its flat-port
 shell (`make synth SYNTH_TOP=<unit>`). Area is in square micrometres with the
 macros, slack in picoseconds, and a positive slack meets 320 MHz.
 
-The whole block now meets 3,125 ps at WC before placement, by 516.3 ps with
-no failing endpoint, in a hierarchical run (`make synth SYNTH_HIERARCHICAL=1`)
-at the configuration's 4,096-bit memory limit. That run took 2 hours 8
-minutes of synthesis with a peak of 5.9 GB and then the timing step. Its RTL
-is this release's from before the last fault-tolerance changes: the miss
-table's idle flag and the clear point that waits for it, the refetch watch's
-end on the closing update, the head check's TAG_PARITY rule and bad-tag fault
-address, the split of decode into texel units and the size parameters of the
-descriptor cache's tags and fetch slots came after it, so the whole block has
-not been timed on the final RTL. Its 40 worst endpoints all start at the tag
-stage's lookup set register and end at count or state flops of a tag bank.
-The line update path that failed before (refetch word, SECDED decode and
-update selection into every line-state flop) is no longer among them.
+The whole block meets 3,125 ps at WC before placement on this release's
+final RTL, by 447.7 ps with no failing endpoint, in a hierarchical run (`make
+synth SYNTH_HIERARCHICAL=1`) at the configuration's 4,096-bit memory limit.
+That run took 2 hours 16 minutes of synthesis with a peak of 5.9 GB, then
+the timing step. Its 40 worst paths all start at one register of the
+descriptor cache's queue and end in the sampler cache's tag, parity and flag
+flops, through the 64-entry tag compare and the allocation that follows it in
+the same cycle, and 199 of its 200 worst endpoints are in those flops (the
+other is a tag bank's state flop). The line update path that failed in an
+earlier run (refetch word, SECDED decode and update selection into every
+line-state flop) and the tag stage's lookup set register that led the run
+before this one are not among them.
 
 Every unit row was synthesized on this release's final RTL through its
 flat-port shell, the flat ones with the speed ABC script and no resource
@@ -176,7 +174,7 @@ sharing. A positive worst slack means no failing endpoint, so no row has one.
 | abt_cube | 380,130 | 54,750.1 | 25 | +475.6 | final |
 | abt_lod | 51,044 | 7,607.7 | 0 | +1,324.3 | final |
 | abt_addr | 175,909 | 23,081.3 | 0 | +1,258.6 | final |
-| abt_miss | 63,648 | 9,262.4 | 6 | +1,271.0 | final, flat |
+| abt_miss | 63,155 | 9,260.2 | 6 | +1,263.7 | final, flat |
 | abt_utlb | 24,964 | 3,590.6 | 0 | +1,625.8 | final |
 | abt_decode | 213,421 | 24,483.0 | 0 | +682.2 | final |
 | abt_filter | 461,833 | 57,223.2 | 2 | +535.9 | final |
@@ -185,12 +183,12 @@ sharing. A positive worst slack means no failing endpoint, so no row has one.
 | abt_regs | 10,964 | 1,313.4 | 0 | +1,031.9 | final |
 | abt_tag | 174,996 | 23,303.9 | 0 | +575.0 | final, hierarchical |
 | abt_fpfifo | 16,073 | 16,562.5 | 52 | +1,260.0 | final, hierarchical |
-| abt_data | 85,017 | 24,189.0 | 48 | +1,096.7 | final, hierarchical |
-| abt_tmu (whole block) | 2,061,467 | 337,909.1 | 151 | +516.3 | this release before the last fault-tolerance changes, the decode split and the descriptor cache parameters, hierarchical |
+| abt_data | 84,515 | 24,059.7 | 48 | +1,103.2 | final, hierarchical |
+| abt_tmu (whole block) | 2,079,497 | 340,447.5 | 151 | +447.7 | final, hierarchical |
 
 The whole block is synthesized with `SYNTH_HIERARCHICAL=1`, which maps each
-kept module on its own (510 of them in the last run). Flat, it did not finish
-ABC in two attempts. The failing path of the run before this one, from the
+kept module on its own (525 of them in the last run). Flat, it did not finish
+ABC in two attempts. The failing path of an earlier run, from the
 miss table's refetch word to every line-state flop of the four tag banks, was
 fixed by sending the update from a register with one copy per tag bank, and
 the stall enables of the wide pipelines, the front end's pick and the
@@ -240,6 +238,9 @@ falling back to global-route estimates.
 | abt_fp32_add | FP32 adder, 6 in each of the cube's 4 face units and 6 in its front | 2,600 | 314.9 | +904.9 | +12.0 | +1,700.0 | +17.6 | 0 |
 | abt_fp32_mul | FP32 multiplier, 14 in each of the cube's 4 face units | 4,287 | 504.3 | +884.3 | +16.9 | +1,666.9 | +15.3 | 0 |
 | abt_decode_texel | one of the 16 texel units of abt_decode | 11,890 | 1,305.1 | +56.8 | +43.2 | +1,284.2 | +28.4 | 0 |
+| abt_miss_update | sub-module of abt_miss (line state updates), 20 um die | 412 | 53.5 | +1,242.2 | +9.7 | +1,423.9 | +12.3 | 0 |
+| abt_data_head | sub-module of abt_data (head check and bank issue, no flops), 60 um die set by its pins | 2,011 | 193.4 | +779.1 | +46.6 | +1,207.8 | +43.1 | 0 |
+| abt_miss_close | sub-module of abt_miss (entry close), through its flat shell | 8,618 | 1,146.6 | +724.6 | +58.7 | +1,251.4 | +26.5 | 0 |
 
 Each row is `make pnr LAYOUT_TOP=<top>`, every net routed. Cells count the
 clock tree and the hold buffers but no fillers, taps or decaps. The
@@ -257,17 +258,43 @@ them. Their corner script timed on the routed SPEF whenever `6_final.spef`
 existed and fell back to global-route estimates only without it, and no row
 has been re-read to confirm its source.
 
-Four more tops are ready and not yet laid out (`syn/README.rst` lists them
-with estimated sizes): the descriptor cache's tags at 16 of 64 entries and
-fetch slots at 8 of 16 per cache, the reciprocal of the cube's face units and
-the front end's request RAM. The whole footprint FIFO failed detailed
-placement in its first attempt (see Known issues). The decode texel unit
-meets the slow corner by only 56.8 ps after routing, the thinnest margin of
-any layout. No top covers the front end's slot
-table, pick and output FIFO, the descriptor cache's own queue and lookup, the
-stage registers of decode and the cube, the rest of the cube's face units, the
-parts of `abt_miss`, `abt_lod`, `abt_filter` and `abt_addr` outside the
-laid-out sub-modules, or any part of `abt_tag` and `abt_data`.
+Five more tops went through `make pnr` on the final RTL. The line state
+updates and the entry close of the miss table and the data store's head check
+routed clean (rows above). `abt_data_head` has no flops and is timed from
+its inputs to its outputs. The whole footprint FIFO is a miss after two attempts (see Known
+issues): its second attempt, with 4 um macro halos at 25% utilization, placed
+and routed globally, but detailed routing outgrew the machine's 24 GB. The
+data store's read and check stages (`abt_data_check`, on a 135 um die set by
+its 3,725 pins) failed at clock tree synthesis in their first attempt: hold
+repair inserted 14,534 buffers on 2,122 endpoints fed from input ports, hit
+the cap of 100% of the instances that `syn/pnr_cts_repair.tcl` sets, and left
+-124 ps. No second attempt has been made.
+
+Nine more tops are ready and not yet laid out, listed in `syn/README.rst` in
+run order with estimated sizes: the data store's data banks, the addressing
+unit's pass sequencer, one of the filter's 16 sums and one of its 16 rounding
+ends, the descriptor cache's tags at 16 of 64 entries and fetch slots at 8 of
+16 per cache, the cube's reciprocal and layer select, and the front end's
+request RAM. The decode texel unit meets the slow corner by only 56.8 ps after
+routing, the thinnest margin of any layout.
+
+Until those run, the modules below have no layout. Cell counts are from `make
+synth SYNTH_TOP=<unit>`.
+
+| Module | Why no layout covers it |
+|---|---|
+| `abt_fpfifo` | a miss after two attempts: detailed placement failed in the first, and detailed routing outgrew the machine's memory in the second |
+| `abt_data_check` | its first attempt failed hold repair after clock tree synthesis, and no second attempt has been made |
+| `abt_data_store` | ready, not yet laid out for lack of time |
+| `abt_addr_seq`, `abt_filter_sum`, `abt_filter_round`, `abt_cube_recip`, `abt_cube_layer`, `abt_fe_reqram` | ready, not yet laid out for lack of time |
+| `abt_dsc_meta`, `abt_dsc_fetch` | ready at a reduced size (16 of 64 entries, 8 of 16 fetch slots), not yet laid out for lack of time |
+| `abt_tag_bank` | about 37,000 cells with no size parameter, because the sets and ways are package constants; it could run alone and has not |
+| `abt_addr_split` | about 26,000 cells with no size parameter; it could run alone and has not |
+| `abt_data_pass` | about 60,000 cells with no size parameter, too large for one run here |
+| `abt_cube_face` | about 80,000 cells with no size parameter; its reciprocal and FP32 units have tops of their own |
+| `abt_addr_foot` | about 46,000 cells with no size parameter |
+| `abt_skid_wide` | its payload is a type parameter, so a top needs a shell with one instance's payload, and none is written |
+| logic of the units themselves: the tag stage's lookup, the front end's slot table, pick and output FIFO, the descriptor cache's queue, lookup and RAM wrappers, the miss table's entry words, allocation and beat handling, the cube front, the stage registers and skids of decode, filter and addressing, the filter's weights and border RAM, and the LOD logic around its lanes | only a whole-unit layout covers it, and every such unit is past the 60,000 cells that one run here can route, except `abt_lod` (51,044), which could run alone and has not; splitting the rest out would need an RTL change |
 
 ## Gate-level simulation
 
@@ -275,48 +302,86 @@ laid-out sub-modules, or any part of `abt_tag` and `abt_data`.
 models and our own models of the four RAM macros. Every flop starts at X,
 reset is held for the specification's minimum of one cycle, and the check is
 that each control output is known and at its reset value in that cycle and in
-the first cycle after reset. Earlier it held reset for 8 cycles, and with 8
-cycles it passed on the synthesized and the routed netlists of the first five
-laid-out tops, and the micro-TLB's own bench (7 of its 8 tests, the eighth
-pokes a register the netlist does not keep) passed on both of its netlists.
-On this release's final RTL, the reset check with the one-cycle reset passes
-on the netlists of `make synth` for all fifteen units (`make gatesim
-GATESIM_TOP=<unit>`), and the micro-TLB's bench passes its 7 tests on its
-netlist.
+the first cycle after reset. `GATESIM_SIM=verilator` runs the same check in
+Verilator from six start states instead of X (all zeros, all ones and four
+seeds), which samples start states and is no X check, so Icarus stays the
+simulator of record (`dv/gatesim/README.rst`).
 
-The whole-block netlist of `make synth` (2,061,467 cells, 251 MB of Verilog)
-did not build in Icarus within this machine's 24 GB. In the one attempt that
-had the machine's memory, the compiler (`ivl`) had grown to 19.3 GB after 3.5
-minutes and was stopped before the kernel would have stopped it, and an
-earlier attempt beside the timing step was stopped by the kernel at 15.6 GB.
-Verilator was not tried on it, because its C++ for two million cells would
-take hours to compile. So neither the whole-block reset check nor the
-whole-block bilinear test (`dv/gatesim/test_gate_bilinear.py`, three warps of
-RGBA8 bilinear with misses against the reference model) has run on gates.
+The whole-block netlist of `make synth` on the final RTL passes the reset
+check (`make gatesim GATESIM_INLINE=1`): the request credit, result valid,
+ARVALID, RREADY, the MMU request valid and response ready, PREADY, PSLVERR,
+PRDATA and the interrupt are known and at their reset values. With
+`GATESIM_INLINE=1` each cell instance is replaced by the gates and primitives
+of its platform model before Icarus reads the netlist, which brought the
+compiler's peak from more than 19.3 GB (an earlier attempt that was stopped)
+to 13.5 GB. The build took 187 s and the check 92 s with a peak of 3.9 GB.
+The whole-block test on gates, `test_gate_bilinear` (three warps of RGBA8
+bilinear on a cold cache against the reference model), fails. The netlist
+leaves reset, raises its request credit, takes the 24 beats, sends the
+descriptor and sampler fetches and accepts their data 51 and 52 cycles after
+reset, and then sends no further AR, no translation request and no result,
+until the testbench's watchdog stops the run after 5,000 cycles without
+progress. The build took 13.5 GB, and the simulation ran at about 8 cycles
+per second. The same test module passes on the RTL in Verilator, which
+simulates two states. A probe of the stream handshakes between the units (a scratch test,
+not kept) shows where the X comes from. The addressing unit's ready to LOD is
+X from reset on, while no quad is valid. Its synthesis shows that ready
+following the input data within the cycle (its worst path runs from bit 636
+of the quad to the ready), and the data flops upstream are not reset. The
+descriptor cache's output valid and input ready turn X in the cycle after it
+takes the first quad, so some control state it reads then was never written
+or reset. From there the X spreads through every stage and the pipeline
+stops. In silicon the first source gives a ready that follows stale data, and
+the second may be a real dependence on an initial value, which the house
+rules do not allow. Neither is fixed yet.
+
+On the final RTL the reset check also passes on the netlists of all fifteen
+units (`make gatesim GATESIM_TOP=<unit>`; for `abt_miss` and `abt_data` on
+the netlists of their reruns), and the micro-TLB's bench passes its 7 tests on
+its netlist in both simulators.
 
 ## Release status
 
-This is not release 1.0. The whole block meets 3,125 ps before placement, but
-on RTL from before this release's last fault-tolerance changes, so it has not
-been timed on the final RTL. Its netlist did not build in Icarus within 24 GB,
-so no whole-block netlist has been simulated, and ten units and most of the
-descriptor cache are laid out only in part or not at all. No data corruption
-or hang is known within the specification's fault model.
+This is not release 1.0. The release rule allows no known data corruption or
+hang, and one is known: `top:test_refetch_timing:test_second_refetch_ahead_of_held_close`
+(the first of the known issues) releases a line while a refetch of it is
+still in flight. It needs a lost refetch request word and two state parity
+flips on one line within one refetch, or two flips and a translation fault.
+A fix has been written, and with a checker correction that this release
+does contain it passed that test in a separate copy, but it is not in this
+release's RTL, whose timing is recorded above. The whole-block netlist also
+fails its gate-level test (see Gate-level simulation), and layouts do not yet
+cover every module (see Layout).
+
+What was run on the final RTL:
+
+| Check | Make target | Result |
+|---|---|---|
+| Lint, with and without the checkers | `make lint` | pass |
+| Elaboration | `make elab` | pass |
+| Unit benches and top-level tests | `make test`, `make coverage` | 330 passed, 2 failed, both entries of the one listed known failure |
+| Coverage | `make coverage` | 97.49% of lines, 96.27% of branches, every cover point hit |
+| Proofs | `make formal` | 10 of 10 pass |
+| Deliberate test bugs | `make mutants` | 28 killed, 2 waived as equivalent |
+| Murphi models | `make model` | five runs pass |
+| Synthesis and timing at WC before placement | `make synth SYNTH_HIERARCHICAL=1` | whole block +447.7 ps, no failing endpoint; every unit positive |
+| Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | 21 tops routed with every net, no DRC violation and positive setup and hold slack at both corners; `abt_fpfifo` a miss after two attempts; `abt_data_check` failed its first attempt; nine tops ready and not run |
+| Gate-level simulation | `make gatesim` | fails: the whole-block reset check from X passes, and the whole-block bilinear test hangs after the descriptor fetch; every unit's reset check passes |
 
 ## Known issues
 
 Each line is a failing test, a missed target, a check not run or a part not
 yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
-so CI runs them without failing on them. No test is listed there now.
+so CI runs them without failing on them. One test is listed there now, as the
+first line below.
 
-- The whole block meets 3,125 ps by 516.3 ps at WC before placement (`make synth SYNTH_HIERARCHICAL=1`), but that run's RTL came before the miss table's idle flag, the refetch watch's new end, the head check's TAG_PARITY rule and bad-tag address, the decode texel units and the descriptor cache parameters. A rerun takes over three hours with the machine to itself.
-- The whole-block netlist (2,061,467 cells) did not build in Icarus within 24 GB (the compiler passed 19.3 GB and was stopped), so `make gatesim`'s whole-block reset check and bilinear test have not run on gates. Units are checked one by one instead (see Gate-level simulation).
-- Every unit row of the synthesis table comes from the final RTL, but the whole-block row comes from earlier RTL, so the table is not yet one set of figures.
-- Layouts exist for eighteen tops (see Layout). Units whose RTL changed in this release have none or only sub-modules, and `abt_tag` and `abt_data` have no layout top at all. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036, buffers inserted by the placer's repair could not be legalized) in its first attempt, and no second attempt has been made.
+- `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` fails. It is the tag pipeline model's counterexample with three errors (`model/README.rst`): a line's state parity flips while its fill is out, its refetch marks it PENDING, the refetch's own request word then becomes uncorrectable, and its ERROR with the data flag waits in the miss table's held close register behind other fills' closes. The line's state flips again, and the second refetch of the line is taken and sends its PENDING ahead of the held ERROR, because PENDING goes first. The data store then ends the second refetch's watch on the first one's late ERROR, returns DATA_ERROR for the quad and releases the line while the second refetch is still in flight, and that refetch's READY lands on a slot the miss table no longer owns (checker `a_update_owned` stops the simulation). By reasoning and not in a run, the slot could also be handed to a new fill first, and the refetch would then overwrite that fill's data. The fix is to hold the refetch entry's ready low while its own close waits in the held register. It is not in this release's RTL, because the whole-block timing is recorded on the RTL before it. The modeler also reads a second route from the RTL (two state flips and a translation fault on a refetch that must translate again), which has no test.
+- `make gatesim`'s whole-block test (`test_gate_bilinear`) fails on the netlist of the final RTL: after the descriptor and sampler fetches return, no further AR, translation request or result comes within 5,000 cycles (see Gate-level simulation). X starts at the addressing unit's ready, which follows its unreset input data while no quad is valid, and at the descriptor cache's output valid in the cycle after it takes its first quad, which reads some control state that was never written or reset. The reset check from X passes on the same netlist. Neither source is fixed or traced to its flop yet.
+- Layouts exist for twenty-one tops (see Layout), and nine more are ready and not yet run. The data store's read and check stages (`abt_data_check`) failed hold repair after clock tree synthesis in their first attempt, at the 100% buffer cap of `syn/pnr_cts_repair.tcl` with -124 ps left on paths from input ports, and no second attempt has been made. The whole footprint FIFO (`abt_fpfifo`, 52 macros) is listed as a miss after two attempts. The first failed detailed placement (DPL-0036). The second, with 4 um macro halos at 25% utilization, placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory: the first try was stopped by the kernel at 15 GB while a gate-level build ran beside it, and the second, alone, was stopped at 23.9 GB at half of its first pass with 3,121 violations open. No timing after routing exists for it. `abt_tag` has no layout top, and `abt_data` has one only for its head check so far.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
 - Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 7,647 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
-- The Murphi tag pipeline model checks the texel cache invalidate at 4 sub-passes a run, and a sub-pass that allocates and then waits in the tag stage with a state flip under its PENDING line at 3, not 5, to stay within five minutes. In the invalidate runs every allocation writes its FIFO entry in the same clock, and in the flip run the data store waits for the fill rather than refetching the line (`model/README.rst`).
+- The Murphi tag pipeline model runs 5 sub-passes with one error, 3 sub-passes with two errors (the refetch run), 4 with a texel cache invalidate and 3 in the run where a sub-pass waits while its PENDING line's state flips, to stay within five minutes. Its first run checks deadlock but not that the head never waits forever, which would take it near five minutes. It leaves out the refetch's translation and its faults, the fault manager stalling bus-error records, fills' first beats, the order of the bus close queue and the data store's read stage ahead of its check stage (`model/README.rst`). With three errors it finds the held-close case above, which `make model` does not run.
 - A line whose walk faulted and whose tag parity then goes bad goes to the refetch entry, which closes it with the data flag, so its quads return DATA_ERROR and the case counts REFETCH (as the specification now says). Only a double-bit error or a bad state leads to a refetch that fetches.
 - Both SECDED copies of a fill entry's slot failing at once is outside the specification's fault model. So is a refetch entry whose request word and its second copy of the slot are both uncorrectable at once: the entry then knows no slot to close, sends no update, and the data store's head waits for it forever.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
