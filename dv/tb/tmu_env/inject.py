@@ -533,3 +533,19 @@ def line_update(dut, bank, line):
         return None
     state = (handle_int(port.update_state) >> (2 * bank)) & 3
     return state, (handle_int(port.update_data_error) >> bank) & 1
+
+
+def line_update_causes(dut, bank, line):
+    """As line_update, with the translation flag of the update (update_xlate of the line interface) as a third
+    element: (state, data flag, translation flag), or None."""
+    update = line_update(dut, bank, line)
+    if update is None:
+        return None
+    return (*update, (handle_int(dut.line.update_xlate) >> bank) & 1)
+
+
+def refetch_request(dut):
+    """(valid, ready) of the refetch request from the data store to the miss table (refetch_valid and
+    refetch_ready of the line interface). A request seen with both high in cycle n is taken at the edge
+    that ends cycle n."""
+    return handle_int(dut.line.refetch_valid), handle_int(dut.line.refetch_ready)
