@@ -174,9 +174,9 @@ the last act of a test is counted.
    * - ``test_clear_point``
      - ``invalidate``, ``inject`` (data-store and state errors),
        ``resource/locked_set``, ``resource/fills_128``
-   * - ``test_refetch_timing``
-     - ``inject`` (data-store, state and miss entry errors), ``counter``,
-       ``resource/fills_128``
+   * - ``test_refetch_timing``, ``test_refetch_xlate``
+     - ``inject`` (data-store, state and miss entry errors, walk faults),
+       ``counter``, ``resource/fills_128``
    * - ``test_cover``
      - every ``sample`` bin in one sweep, ``inject/xlate_permission``,
        ``inject/tlb_parity``, ``counter/tlb_parity``, ``counter/req_dbe``,
@@ -619,6 +619,36 @@ error handling table.
        with a FAULT_DATA record naming A (STATE_PARITY 1, REFETCH 1,
        META_ERROR 1). At least one round must detect the second bad state
        before R1's ERROR reaches the update register. It runs in about 30 s.
+   * - ``test_second_refetch_ahead_of_held_xlate_close``
+       (in ``test_refetch_xlate``)
+     - The same order with a translation fault in place of the lost word. A
+       quad on a new line A whose page faults waits at the FIFO head while
+       A's walk is held, and A's state parity is flipped, so R1 waits for the
+       fill. The walk faults and the fill closes A with ERROR and the
+       translation flag. R1 has no recorded PA, so it marks A PENDING and
+       walks again. That walk is held, a run of 6 or 16 fills is let go, and
+       R1's walk is answered with the fault 2 cycles before to 5 cycles after
+       the run's first last beat. The page is mapped from then on. A's state
+       parity is flipped again 8 cycles before to 10 cycles after R1's walk
+       response, so the head asks for R2, which walks without a fault and
+       fetches. Most rounds leave one quiet R cycle in every two, three or
+       six among the run's last beats. R1's close can then be taken in a
+       quiet cycle and wait behind the bursts that complete after it, which
+       is the state of the fault. Rounds with no quiet cycle, in which R1's
+       ERROR follows the run's last completion, come last. A first
+       round without a run gives the cycles from R1's walk response to its
+       ERROR on a quiet R channel, and every round with a run must show that
+       ERROR later and the second detection before it. The request is read
+       from ``refetch_valid`` and ``refetch_ready`` of ``line`` and the flag
+       from ``update_xlate``. The refetch entry must not be ready from R1's
+       walk response until the cycle before R1's ERROR reaches the update
+       register, R2's request must be taken in that cycle, and A's updates
+       must be ERROR, PENDING, ERROR (both with the translation flag),
+       PENDING, READY. The quad must return the model's data after R2's
+       READY, with STATE_PARITY 2, REFETCH 2, XLATE_FAULT 2, no record,
+       three walks of A's page and one refetch AR to A's PA after R2's walk,
+       and a later quad on A must return the model's data. A parked quad
+       fails the round and is replayed. It runs in about 20 s.
 
 A round that hangs fails the test by the watchdog, and the rounds after it
 do not run. Each round clears the texel cache at its end, so that a line left
