@@ -7,9 +7,8 @@ hardest units on their own (addressing, LOD, filter, texel cache, miss table,
 micro-TLB, descriptor cache, control). The top-level testbench under ``dv/tb``
 drives the whole block through its five ports and checks every result beat
 against the transaction-level model in ``dv/tb/model``, which is written from
-the interface specification. This document describes the top-level
-environment, the cover points we collect and how line and branch coverage of
-the RTL is measured.
+the interface specification. Tests are named as ``dv/run.py`` prints them,
+and the index at the end gives every test case with what it covers.
 
 Top-level environment
 =====================
@@ -183,6 +182,16 @@ the last act of a test is counted.
        ``resource/footprint_fifo_full``
    * - ``test_soak``
      - every group at once, for the interactions between them
+   * - ``test_fault_corners``, ``test_fault_bursts``
+     - ``park``, ``status``, ``inject`` (bus errors, walk faults and
+       data-store errors), ``counter``, ``reset``
+   * - ``test_prefetch``
+     - ``inject`` (bus errors on table fetches), ``park``
+   * - ``test_counters``, ``test_design_cases``, ``test_spec_registers``,
+       ``test_spec_sampling``
+     - no group of their own. They check rules of the interface
+       specification, and their counts add to the groups their traffic
+       reaches.
 
 Soak runs
 =========
@@ -231,8 +240,8 @@ park and again when it is issued after a REPLAY, so such records are accepted
 on top of the expected ones. Record and counter mismatches are collected and
 reported together at the end, so one of them does not stop the run, while a
 result mismatch fails at once.
-``test_soak_reset`` resets the block with fills, walks, parked warps and
-records outstanding, and then runs more checked traffic. Seeds come from the
+``top:test_soak:test_soak_reset`` resets the block with fills, walks, parked
+warps and records outstanding, and then runs more checked traffic. Seeds come from the
 run's seed, and every test prints one ``METRIC`` line with its warps, results
 and fault records.
 
@@ -284,41 +293,41 @@ memory and walk timing.
    * - a parking translation fault, a failing line fill and an index error
        against a full queue, then one pop, one kept record and one more drop,
        the drain, CLEAR_OVERFLOW and the replay of the warp parked meanwhile
-     - ``test_fault_corners:test_queue_full_faults_keep_coming``
+     - ``top:test_fault_corners:test_queue_full_faults_keep_coming``
    * - all 16 park slots taken and a 17th fault, then CANCEL, CANCEL followed
        by REPLAY, codes 0 and 3, a command to an empty slot, REPLAY into the
        same fault (the warp parks again), REPLAY followed by CANCEL and REPLAY
        of the rest in reverse slot order
-     - ``test_fault_corners:test_park_slots_full_commands_every_order``
+     - ``top:test_fault_corners:test_park_slots_full_commands_every_order``
    * - CANCEL written as soon as a park shows, with the later beats still in
        flight, and REPLAY written at once into a fault still present
-     - ``test_fault_corners:test_cancel_and_replay_race_results``
+     - ``top:test_fault_corners:test_cancel_and_replay_race_results``
    * - an index error, a reserved op, a quad with a bus error and a
        double-bit error on two of its lines, and a quad with a translation
        fault and a bus error on two of its lines, in one warp
-     - ``test_fault_corners:test_mixed_faults_one_warp``
+     - ``top:test_fault_corners:test_mixed_faults_one_warp``
    * - a failing fill on one line of a quad and a double-bit error that
        outlives both refetches on another (the quad must return BUS_ERROR)
-     - ``test_fault_corners:test_bus_and_data_error_one_quad``
+     - ``top:test_fault_corners:test_bus_and_data_error_one_quad``
    * - descriptor and sampler faults on one beat in every pair, then a
        descriptor fixed and the descriptor cache invalidated while a warp is
        parked on it
-     - ``test_fault_corners:test_table_faults_and_fixed_descriptor``
+     - ``top:test_fault_corners:test_table_faults_and_fixed_descriptor``
    * - a texel cache invalidate while fills that end in SLVERR and DECERR are
        PENDING
-     - ``test_fault_bursts:test_invalidate_with_failing_fills_pending``
+     - ``top:test_fault_bursts:test_invalidate_with_failing_fills_pending``
    * - a texel cache invalidate while the refetch after a double-bit error is
        in flight, once ending OKAY and once in SLVERR
-     - ``test_fault_bursts:test_invalidate_during_refetch``
+     - ``top:test_fault_bursts:test_invalidate_during_refetch``
    * - counters and the interrupt under a burst of mixed faults, with a
        counter cleared during the burst
-     - ``test_fault_bursts:test_counters_and_irq_under_bursts``
+     - ``top:test_fault_bursts:test_counters_and_irq_under_bursts``
    * - reset with a full, overflowed queue, four parked warps and a failing
        fill outstanding, then clean traffic and a new park
-     - ``test_fault_bursts:test_reset_with_records_and_parks``
+     - ``top:test_fault_bursts:test_reset_with_records_and_parks``
    * - eight failing fills whose last beats interleave on the R channel, so
        their records must enter the queue in the order those beats arrived
-     - ``test_fault_bursts:test_fill_records_in_arrival_order``
+     - ``top:test_fault_bursts:test_fill_records_in_arrival_order``
 
 Limits and refetch causes
 =========================
@@ -420,24 +429,38 @@ window could not be placed.
 
    * - Test
      - Event and traffic
-   * - ``test_invalidate_stalled_quad``
+   * - ``top:test_update_window:test_invalidate_stalled_quad/kind=okay``,
+       ``top:test_update_window:test_invalidate_stalled_quad/kind=slverr``,
+       ``top:test_update_window:test_invalidate_stalled_quad/kind=decerr``,
+       ``top:test_update_window:test_invalidate_stalled_quad/kind=xlate``
      - INVALIDATE.TEXEL_CACHE written at the offset. The quad that allocated
        the line also reads a new line of a set whose 16 resident ways have
        uncorrectable counts, so it waits at the tag stage with its allocation
        made, and the clear point follows the state update by a few cycles.
        The two lines use different data banks, so the pass is one sub-pass.
-   * - ``test_invalidate_hits_on_set``
+   * - ``top:test_update_window:test_invalidate_hits_on_set/kind=okay``,
+       ``top:test_update_window:test_invalidate_hits_on_set/kind=slverr``,
+       ``top:test_update_window:test_invalidate_hits_on_set/kind=decerr``,
+       ``top:test_update_window:test_invalidate_hits_on_set/kind=xlate``
      - The same write, while the quad that allocated the line waits in the
        footprint FIFO and three warps hit six resident lines of the line's
        set and allocate four new ones around the last beat.
-   * - ``test_own_clear_near_last_beat``
+   * - ``top:test_update_window:test_own_clear_near_last_beat/kind=okay``,
+       ``top:test_update_window:test_own_clear_near_last_beat/kind=slverr``,
+       ``top:test_update_window:test_own_clear_near_last_beat/kind=decerr``,
+       ``top:test_update_window:test_own_clear_near_last_beat/kind=xlate``
      - The tag stage's own clear point, with the quad of the first test
        waiting. The offset runs from the cycle in which the tag stage's lock
        wait count (read through its hierarchy name) reaches 1,024 to the last
        beat.
-   * - ``test_reset_near_last_beat``
+   * - ``top:test_update_window:test_reset_near_last_beat/kind=okay``,
+       ``top:test_update_window:test_reset_near_last_beat/kind=slverr``,
+       ``top:test_update_window:test_reset_near_last_beat/kind=decerr``,
+       ``top:test_update_window:test_reset_near_last_beat/kind=xlate``
      - Reset asserted at the offset, with the traffic of the second test.
-   * - ``test_split_pass_invalidate``
+   * - ``top:test_update_window:test_split_pass_invalidate/kind=okay``,
+       ``top:test_update_window:test_split_pass_invalidate/kind=slverr``,
+       ``top:test_update_window:test_split_pass_invalidate/kind=xlate``
      - INVALIDATE.TEXEL_CACHE written at the offset. One quad allocates the
        line, and the next quad's two pairs of lanes sit at the same place in
        the line and in a new line of the locked set, so its pass is split in
@@ -445,10 +468,17 @@ window could not be placed.
        specification allows. The quad that allocated the line takes the
        fill's outcome, and the split quad takes it too or returns OK. Run for
        OKAY, SLVERR and a translation fault only.
-   * - ``test_split_pass_own_clear``
+   * - ``top:test_update_window:test_split_pass_own_clear/kind=okay``,
+       ``top:test_update_window:test_split_pass_own_clear/kind=slverr``,
+       ``top:test_update_window:test_split_pass_own_clear/kind=xlate``
      - The tag stage's own clear point, timed as in the third test, with the
        quads of the previous test.
-   * - ``test_split_pass_locked_first``
+   * - ``top:test_update_window:test_split_pass_locked_first/kind=okay/action=invalidate``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=okay/action=own``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=slverr/action=invalidate``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=slverr/action=own``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=xlate/action=invalidate``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=xlate/action=own``
      - The split quad of the previous two tests with its pairs of lanes
        swapped, so that lanes 0 and 1 read the new line of the locked set,
        and no quad behind it on the line. The locked sub-pass is then looked
@@ -495,7 +525,7 @@ name (``state_q`` of the tag bank), and the flip is made in that cycle.
 
    * - Test
      - Case and expected outcome
-   * - ``test_refetch_watch_ends_on_close``
+   * - ``top:test_clear_point:test_refetch_watch_ends_on_close``
      - Line D is resident with a double-bit error in every word. 128 new
        lines, 16 ahead of D's quads in the footprint FIFO and 112 behind, are
        allocated with their fills held. The L2 model then sends every first
@@ -505,7 +535,7 @@ name (``state_q`` of the tag bank), and the flip is made in that cycle.
        own closing update must end the head's wait. Every result must match
        the model, DATA_DBE and REFETCH must read 1 and every other error
        counter 0, and the one refetch AR must go to D's recorded PA.
-   * - ``test_clear_point_waits_for_fill``
+   * - ``top:test_clear_point:test_clear_point_waits_for_fill``
      - Sixteen lines whose fills are held lock one set. A line X is held the
        same way in a set of another tag bank, so that the next line there
        does not take the lowest way. A quad then allocates line A in slot S
@@ -549,8 +579,9 @@ error handling table.
 
    * - Test
      - Case and expected outcome
-   * - ``test_refetch_ar_after_detection``
-     - First the traffic of ``test_refetch_watch_ends_on_close`` without the
+   * - ``top:test_refetch_timing:test_refetch_ar_after_detection``
+     - First the traffic of
+       ``top:test_clear_point:test_refetch_watch_ends_on_close`` without the
        state flip. D's double-bit error is found while the last beats of the
        112 fills behind it arrive, and fills close in every cycle from the
        detection to the refetch AR. Then, with nothing else in flight, one
@@ -560,7 +591,7 @@ error handling table.
        go to the line's recorded PA, the line's quads must return the model's
        data, DATA_DBE and REFETCH must read 1 and every other counter 0. It
        runs in about 3 s.
-   * - ``test_refetch_word_lost_state_flip_on_close``
+   * - ``top:test_refetch_timing:test_refetch_word_lost_state_flip_on_close``
      - Each round reads a fresh resident line D, which has a double-bit error
        in every word, with one quad. Once the refetch AR is taken, two bits of
        the refetch entry's word are flipped, so the entry drops the beats and
@@ -570,7 +601,7 @@ error handling table.
        refetch (DATA_DBE 1, STATE_PARITY 1, REFETCH 2, META_ERROR 1, two
        refetch ARs), or DATA_ERROR with a FAULT_DATA record naming D
        (DATA_DBE 1, REFETCH 1, META_ERROR 1, one refetch AR).
-   * - ``test_refetch_word_lost_before_pending_state_flip``
+   * - ``top:test_refetch_timing:test_refetch_word_lost_before_pending_state_flip``
      - Each round sends one quad on a new line L whose fill is held and flips
        L's state parity, so the head check counts STATE_PARITY and the
        refetch waits for the fill. Two bits of the refetch entry's word are
@@ -583,7 +614,7 @@ error handling table.
        (STATE_PARITY 2, REFETCH 1, META_ERROR 1), or DATA_ERROR with a
        FAULT_DATA record naming L (STATE_PARITY 1, META_ERROR 1, no refetch
        AR).
-   * - ``test_state_refetch_behind_bus_error_fill``
+   * - ``top:test_refetch_timing:test_state_refetch_behind_bus_error_fill``
      - A quad waits at the FIFO head on a new line whose fill is held and
        ends in SLVERR. The line's state parity is flipped and the fill is
        let go at an offset of 0 to 15, 24 and 40 cycles from the flip, so
@@ -594,12 +625,12 @@ error handling table.
        the model's data (BUS_ERROR is accepted). Without that count the quad
        must return BUS_ERROR with no refetch. The fill's LINE_BUS record is
        the only one.
-   * - ``test_state_refetch_behind_lost_fill_entry``
+   * - ``top:test_refetch_timing:test_state_refetch_behind_lost_fill_entry``
      - The same with the fill entry's slot reference made uncorrectable
        before its beats, so the fill closes the line with the data flag.
        META_ERROR takes the place of BUS_ERROR, and a DATA_ERROR quad has a
        FAULT_DATA record naming the line.
-   * - ``test_second_refetch_ahead_of_held_close``
+   * - ``top:test_refetch_timing:test_second_refetch_ahead_of_held_close``
      - Three faults on one line A, the case that the tag pipeline model found.
        A's state parity is flipped while its fill is held, so the first
        refetch R1 waits for the fill and marks A PENDING once the fill has
@@ -623,6 +654,76 @@ error handling table.
 A round that hangs fails the test by the watchdog, and the rounds after it
 do not run. Each round clears the texel cache at its end, so that a line left
 with a bad state meets no later round.
+
+Refetch watch in the cache bench
+================================
+
+After a rewind for a double-bit error or a bad state, the data store watches
+the line's slot and reads the rewound entry again only once the refetch has
+marked the line PENDING or closed it. The cache bench (``dv/unit/cache``) runs
+the tag stage, footprint FIFO and data store with a modelled miss table or with
+the real one, so the second event of each case can be put in the cycle that
+matters. With the real miss table it reads the refetch's updates from the
+update register (``update_valid``, ``update_index``, ``update_state`` and
+``update_data_error`` of ``u_update``) and the refetch entry's wait for a fill
+from ``state_q`` of ``u_refetch``. It makes the refetch entry's request word
+(``word_q``) or a fill entry's slot reference (``entry_ref_q``) uncorrectable by
+flipping two bits. Every pass is compared with the data the bench expects, no
+reference may be left at the end, and a case that makes no progress for 3,000
+cycles fails by the bench's watchdog.
+
+.. list-table:: Refetch watch tests of the cache bench
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case and expected outcome
+   * - ``unit:cache:refetch_watch_state_flip_at_pending``
+     - Modelled miss table. A resident line takes a double-bit error, and its
+       state parity is flipped in the cycle in which the refetch's PENDING
+       reaches the tag stage. The head must go on when the refetch closes the
+       line. Once the refetch ends READY (one refetch, DATA_DBE 1, no
+       STATE_PARITY), and once in a bus error, so the quad returns BUS_ERROR
+       (DATA_DBE 2, no STATE_PARITY).
+   * - ``unit:cache:miss_table_refetch_watch_state_flip``
+     - The same with the real miss table. The state parity is flipped in the
+       cycle after the PENDING shows in the update register, and the
+       refetch's READY must end the wait (REFETCH 1, DATA_DBE 1, no
+       STATE_PARITY).
+   * - ``unit:cache:miss_table_refetch_waits_past_fill``
+     - A line's fill is held and its state parity flipped, so the refetch
+       waits for the fill. The fill's READY comes before the refetch's PENDING
+       and must not end the wait. No read of the rewound entry may come before
+       the PENDING is in the update register (STATE_PARITY 1, REFETCH 1).
+   * - ``unit:cache:miss_table_refetch_lost``
+     - The refetch waits for a held fill and loses its request word
+       meanwhile, so it closes the line with the data flag. The head stops
+       waiting and the quad returns DATA_ERROR with one FAULT_DATA record
+       naming the line (META_ERROR 1, REFETCH 0).
+   * - ``unit:cache:miss_table_refetch_lost_state_flip``
+     - As the previous case, and the state parity is flipped again in the
+       cycle after the lost refetch's ERROR with the data flag is in the
+       update register. That close must end the wait, the head check must
+       find the second bad state, and the second refetch must read the line
+       back good. The quad returns OK with no record (STATE_PARITY 2,
+       META_ERROR 1, REFETCH 1, two refetch requests).
+   * - ``unit:cache:miss_table_refetch_waits_past_fill_data_error``
+     - The wait past a fill, with the fill's slot reference made
+       uncorrectable, so the fill closes the slot with ERROR and the data flag
+       while the refetch waits. The refetch's PENDING must come after that
+       close, no read of the rewound entry may come before the PENDING, and
+       the quad returns OK with no record (STATE_PARITY 1, REFETCH 1).
+   * - ``unit:cache:refetch_waits_past_fill_data_error_late_pending``
+     - Modelled miss table. The fill closes the slot with ERROR and the data
+       flag while the refetch for the bad state waits, and the refetch's
+       PENDING is held back by 200 cycles. The tag stage shows ERROR with the
+       data flag at good parity for more than 100 cycles, which must not end
+       the wait. The quad returns OK with no record (STATE_PARITY 1, one
+       refetch).
+
+The first three cases check the fix of DR-25 of the design review, and the
+last three the fix of DR-28. The top-level cases with the same faults are under
+Refetch timing and two faults in one refetch.
 
 ECC recovery
 ============
@@ -814,3 +915,1164 @@ design cannot agree on the same mistake. The tests take the names that
      - ``top:test_spec_sampling:test_special_texels``
    * - The low four PPN bits of a 64 KiB page are ignored
      - ``top:test_spec_sampling:test_64k_page_ignores_low_ppn_bits``
+
+Test names and the test index
+=============================
+
+``dv/run.py`` prints one line per test case, ``PASS`` or ``FAIL`` followed by
+the case's name, and ends with the count. It has no option that lists the
+cases without running them, so the names below follow the rules by which the
+runner and cocotb form them. A top-level case is
+``top:<module>:<test>`` and a unit bench case ``unit:<bench>:<test>``, where
+the test is the cocotb function's name. A parametrized test gives one case per
+value, named as cocotb names it
+(``top:test_update_window:test_invalidate_stalled_quad/kind=okay``).
+
+The runner adds lines of its own when a job fails as a whole:
+``top:build`` when the top level does not build, ``unit:<bench>:make`` or
+``unit:<bench>:results`` when a bench's make fails or leaves no results, and
+``top:<module>.<test>`` when the simulation of one case of a module that runs
+one simulation per case stops early or does not run. ``make gatesim`` prints its cases as
+``gate:<module>:<test>``. The suite holds 331 cases, 172 at the top level and
+159 in the unit benches. ``make gatesim`` runs
+``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
+netlist and seven cases of the micro-TLB bench on that unit's netlist.
+
+The index gives every case, what it checks and the section of the interface
+specification or the design review row (DR-n) that it covers. A case marked
+"microarchitecture" checks a figure or mechanism that the interface
+specification leaves open. Where a case is described earlier in this
+document, the index names that section.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``top:test_clear_point:test_refetch_watch_ends_on_close``
+     - The refetch's own close ends the head's watch when its PENDING lands
+       with a bad state behind 128 READY updates (Clear point against fills and
+       refetches)
+     - Data store errors, DR-25
+   * - ``top:test_clear_point:test_clear_point_waits_for_fill``
+     - The clear point waits for a held fill whose slot's state parity went bad
+       (Clear point against fills and refetches)
+     - Texel cache clear point, DR-24
+   * - ``top:test_counter_limits:test_error_counter_saturates``
+     - DESC_ERROR stops at 0xFFFF_FFFF and still sets COUNTER_CHANGED (Limits
+       and refetch causes)
+     - Control port and registers
+   * - ``top:test_counter_limits:test_error_counter_saturates_in_one_step``
+     - DATA_SBE takes two events in one cycle one below the limit and stops
+     - Control port and registers
+   * - ``top:test_counter_limits:test_perf_counters_wrap``
+     - Every performance counter wraps, PERF_HITS and PERF_MISSES by four in
+       one cycle
+     - Control port and registers
+   * - ``top:test_counters:test_four_hits_in_one_sub_pass``
+     - A pass that looks up four lines raises PERF_MISSES and then PERF_HITS by
+       four, against the model
+     - Control port and registers
+   * - ``top:test_counters:test_two_corrected_words_in_one_entry``
+     - Single-bit errors in two words of one FIFO entry raise DATA_SBE by two
+       per read
+     - Control port and registers, Errors
+   * - ``top:test_cover:test_format_filter_mode_sweep``
+     - Every format by filter, U address mode and view, each result against the
+       model
+     - Texel conversion, Filtering, Texel coordinates
+   * - ``top:test_cover:test_permission_fault``
+     - Permission faults park two warps, one is replayed after the fix and one
+       cancelled
+     - MMU port, Fault parking and replay
+   * - ``top:test_cover:test_tlb_parity``
+     - A flipped PPN bit walks again, the quad reads the right data and
+       TLB_PARITY counts once
+     - Errors
+   * - ``top:test_cover:test_request_ram_double_bits``
+     - Double-bit errors in the first and last stored beats give two DATA_ERROR
+       results and REQ_DBE 2
+     - Errors
+   * - ``top:test_cover:test_footprint_fifo_full``
+     - The footprint FIFO fills behind a head that waits on a slow walk (Cover
+       points)
+     - Ordering and shared resources
+   * - ``top:test_cube:test_cube_faces_nearest``
+     - Every face centre, axis ties and directions near every edge, nearest
+     - Cube face selection
+   * - ``top:test_cube:test_cube_linear_seams``
+     - Linear footprints across seams and corners of small faces
+     - Cube seams and corners
+   * - ``top:test_cube:test_random_cube``
+     - Random cube quads against the model
+     - Cube face selection, Cube seams and corners
+   * - ``top:test_design_cases:test_xlate_fault_outranks_fifo_payload_error``
+     - A quad with a lost FIFO payload and a faulting line parks its warp
+       instead of returning DATA_ERROR, and REPLAY completes it
+     - Errors, Fault parking and replay
+   * - ``top:test_dsc_meta:test_tag_bit_flip``
+     - A flipped tag bit that names another index in use forces a miss and
+       counts DESC_PARITY
+     - Descriptor cache metadata
+   * - ``top:test_dsc_meta:test_valid_bit_flip``
+     - A valid bit set on a stale entry or cleared on a live one under traffic
+     - Descriptor cache metadata
+   * - ``top:test_dsc_meta:test_pin_count_double_bit``
+     - An uncorrectable pin count under traffic counts META_ERROR once and
+       clears when idle
+     - Descriptor cache metadata
+   * - ``top:test_ecc:test_injection_handles``
+     - Every RAM model and parity flop that the error tests write is reachable
+       and takes a value
+     - testbench
+   * - ``top:test_ecc:test_data_single_bit``
+     - Single-bit errors in every word of a resident line (ECC recovery)
+     - Data store errors
+   * - ``top:test_ecc:test_data_double_bit_resident``
+     - A double-bit error in a resident line, refetch and recovery time (ECC
+       recovery)
+     - Data store errors, DR-8
+   * - ``top:test_ecc:test_data_double_bit_fill``
+     - A double-bit error in a new line as it lands, isolated warp within 600
+       cycles (ECC recovery)
+     - Performance targets, DR-8, DR-18, DR-26
+   * - ``top:test_ecc:test_data_double_bit_busy_tlb``
+     - The refetch does not wait for eight outstanding walks (ECC recovery)
+     - Data store errors, DR-9
+   * - ``top:test_ecc:test_data_double_bit_persistent``
+     - An error written again after each refetch ends in DATA_ERROR (ECC
+       recovery)
+     - Data store errors
+   * - ``top:test_ecc_rate:test_data_error_rate``
+     - Streaming run at the required error rates (ECC recovery)
+     - Performance targets, DR-8, DR-18
+   * - ``top:test_ecc_rate:test_anisotropic_recovery``
+     - Time added by one and two errors to a 16x anisotropic warp (ECC
+       recovery)
+     - Performance targets, DR-20
+   * - ``top:test_errors:test_index_and_op_errors``
+     - Reserved ops and indices beyond DESC_COUNT and SAMP_COUNT, in the
+       specified order
+     - Errors, Results and status
+   * - ``top:test_errors:test_validation_errors``
+     - Every descriptor and sampler validation rule, each failing alone
+     - Descriptor, Sampler
+   * - ``top:test_errors:test_table_bus_errors``
+     - SLVERR and DECERR on descriptor and sampler fetches
+     - Errors, Memory port
+   * - ``top:test_errors:test_line_bus_errors``
+     - SLVERR and DECERR on line fills, one LINE_BUS record per failing fill
+     - Errors, Fault queue
+   * - ``top:test_errors:test_translation_fault_replay``
+     - A faulting page parks the warp and REPLAY completes it after the page is
+       mapped
+     - Fault parking and replay
+   * - ``top:test_errors:test_translation_fault_cancel``
+     - CANCEL returns the faulted beat and the rest of the warp as XLATE_FAULT
+       without records
+     - Fault parking and replay
+   * - ``top:test_errors:test_translation_fault_no_park_slot``
+     - With all 16 park slots taken a faulted beat returns XLATE_FAULT with
+       PARKED clear
+     - Park slots
+   * - ``top:test_errors:test_fault_queue_and_irq``
+     - Overflow of the 64-record queue, pops, the interrupt and the counters
+     - Fault queue, Control port and registers
+   * - ``top:test_errors:test_register_access``
+     - Access types, masks, unmapped addresses and reset values
+     - Control port and registers
+   * - ``top:test_fault_bursts:test_invalidate_with_failing_fills_pending``
+     - See Fault corners
+     - Texel cache clear point, Fault queue
+   * - ``top:test_fault_bursts:test_invalidate_during_refetch``
+     - See Fault corners
+     - Texel cache clear point, Data store errors
+   * - ``top:test_fault_bursts:test_counters_and_irq_under_bursts``
+     - See Fault corners
+     - Control port and registers
+   * - ``top:test_fault_bursts:test_reset_with_records_and_parks``
+     - See Fault corners
+     - Reset in mid-traffic
+   * - ``top:test_fault_bursts:test_fill_records_in_arrival_order``
+     - See Fault corners
+     - Fault queue
+   * - ``top:test_fault_corners:test_queue_full_faults_keep_coming``
+     - See Fault corners
+     - Fault queue
+   * - ``top:test_fault_corners:test_park_slots_full_commands_every_order``
+     - See Fault corners
+     - Park slots, Fault parking and replay
+   * - ``top:test_fault_corners:test_cancel_and_replay_race_results``
+     - See Fault corners
+     - Fault parking and replay
+   * - ``top:test_fault_corners:test_mixed_faults_one_warp``
+     - See Fault corners
+     - Errors, Fault queue
+   * - ``top:test_fault_corners:test_table_faults_and_fixed_descriptor``
+     - See Fault corners
+     - Errors, Control port and registers
+   * - ``top:test_fault_corners:test_bus_and_data_error_one_quad``
+     - See Fault corners
+     - Errors, Data store errors
+   * - ``top:test_head_check:test_double_bit_error_bad_tag``
+     - See Limits and refetch causes
+     - Data store errors
+   * - ``top:test_head_check:test_state_parity_bad_tag``
+     - See Limits and refetch causes
+     - Data store errors
+   * - ``top:test_head_check:test_bus_error_tag_bad_after_close``
+     - See Limits and refetch causes
+     - Data store errors, Fault queue
+   * - ``top:test_head_check:test_bus_error_tag_bad_during_fill``
+     - See Limits and refetch causes
+     - Data store errors, Fault queue
+   * - ``top:test_head_check:test_refetch_bus_error_bad_tag_ready_line``
+     - A refetch of a READY line with a bad tag ends in SLVERR, and its
+       LINE_BUS record does not name the VA in the bad tag
+     - Data store errors, Fault queue
+   * - ``top:test_head_check:test_refetch_bus_error_bad_tag_error_line``
+     - The same for an ERROR line after SLVERR, whose fill record names the
+       line VA
+     - Data store errors, Fault queue
+   * - ``top:test_head_check:test_translation_fault_after_bad_tag_bus_error_line``
+     - The park record and registers name the faulting line, never a bus-error
+       line with a bad tag
+     - Park slots, Fault queue
+   * - ``top:test_memory:test_walks_outstanding``
+     - Exactly eight walks outstanding, one per walk id (Limits and refetch
+       causes)
+     - MMU port
+   * - ``top:test_memory:test_walks_and_page_sizes``
+     - Scattered 4 KiB and 64 KiB pages, walks out of order and merged per page
+     - MMU port, Ordering and shared resources
+   * - ``top:test_memory:test_out_of_order_fills``
+     - Bursts returned in any order with interleaved beats
+     - Memory port
+   * - ``top:test_memory:test_invalidate``
+     - Rewritten texels, a changed sampler and remapped pages after the three
+       invalidates written together
+     - Control port and registers, Ordering and shared resources
+   * - ``top:test_model_cases:test_stale_slot_address_refetch``
+     - A bad state on a reused slot whose walk is out refetches the line's own
+       address
+     - Rules settled by model checking, DR-14
+   * - ``top:test_model_cases:test_cancel_before_park_applied``
+     - CANCEL written 0 to 8 cycles after the park shows returns beats 0 to 7
+       in order
+     - Rules settled by model checking
+   * - ``top:test_model_cases:test_invalidate_with_quad_stalled_at_tag``
+     - An invalidate completes while a quad waits at TAG with every line locked
+     - Texel cache clear point, DR-21
+   * - ``top:test_model_cases:test_refetch_pending_at_detect``
+     - A double-bit error on a line of back-to-back FIFO entries is refetched
+       once
+     - Rules settled by model checking
+   * - ``top:test_model_cases:test_fifo_payload_error_end_of_quad``
+     - A payload error on the last entry of a two-pass quad gives one
+       DATA_ERROR
+     - Footprint FIFO and side array, DR-16
+   * - ``top:test_model_cases:test_kill_mark_bypass``
+     - A way killed by bad state parity while looked up back to back never hits
+       twice
+     - Rules settled by model checking
+   * - ``top:test_model_cases:test_stalled_compare_keeps_bypass``
+     - A compare stalled on a full FIFO after a kill hits only the new way
+     - Rules settled by model checking
+   * - ``top:test_model_cases:test_invalidate_with_hit_held_at_tag``
+     - An invalidate while a sub-pass waits at TAG holding a hit
+     - Texel cache clear point, DR-21
+   * - ``top:test_model_cases:test_bad_count_cleared_under_traffic``
+     - An uncorrectable count is cleared by an invalidate under traffic
+     - Reference counts and miss entries, DR-21
+   * - ``top:test_model_cases:test_locked_set_clears_without_invalidate``
+     - A set locked by uncorrectable counts clears at the tag stage's own clear
+       point
+     - Texel cache clear point, DR-21
+   * - ``top:test_nearest:test_address_modes``
+     - Every pair of address modes on a power-of-two and an odd-sized texture
+     - Texel coordinates
+   * - ``top:test_nearest:test_one_by_one_level``
+     - Texel centres and half-texel edges of 1x1 levels under every mode
+     - Texel coordinates
+   * - ``top:test_nearest:test_special_coordinates``
+     - NaN, infinite, denormal and boundary coordinates under every mode
+     - Special values, Texel coordinates
+   * - ``top:test_nearest:test_array_layers``
+     - Layer rounding and clamping on a 2D array
+     - Levels, layers and tiles
+   * - ``top:test_nearest:test_ops_and_mips``
+     - The four ops with every mip mode over several levels, biases and clamps
+     - Shader request port, Level of detail
+   * - ``top:test_ordering:test_same_warp_id_across_park``
+     - The younger of two warps with one warp id returns nothing before the
+       older one's replay
+     - Ordering and shared resources, DR-13
+   * - ``top:test_ordering:test_fills_outstanding``
+     - Exactly 128 line fills outstanding (Limits and refetch causes)
+     - Memory port, DR-7
+   * - ``top:test_ordering:test_reset_many_fills``
+     - A one-cycle reset with 128 fills and a refetch outstanding (Limits and
+       refetch causes)
+     - Reset in mid-traffic, DR-7
+   * - ``top:test_parity:test_state_parity_at_head``
+     - A READY line's state parity flips while its quad waits: refetch, OK,
+       STATE_PARITY and REFETCH 1
+     - Data store errors, DR-11
+   * - ``top:test_parity:test_state_parity_fill_in_flight``
+     - The state parity of a line whose fill is in flight flips: OK result
+     - Data store errors, DR-11
+   * - ``top:test_parity:test_state_parity_reused_slot``
+     - A reused slot whose walk is pending never returns the old line's data
+     - Data store errors, DR-14
+   * - ``top:test_parity:test_tag_parity``
+     - A tag parity error forces a miss in another way
+     - Errors
+   * - ``top:test_parity:test_fifo_payload_first_pass``
+     - A payload error in a trilinear quad's first pass: one DATA_ERROR,
+       FIFO_DBE 1
+     - Footprint FIFO and side array, DR-10, DR-16
+   * - ``top:test_parity:test_fifo_payload_last_pass``
+     - The same in the last pass
+     - Footprint FIFO and side array, DR-10, DR-16
+   * - ``top:test_parity:test_fifo_side_one_copy``
+     - Two flipped bits in one copy of a side-array word are repaired from the
+       other
+     - Footprint FIFO and side array
+   * - ``top:test_parity:test_request_ram_errors``
+     - A double-bit error in a stored beat gives DATA_ERROR and a record,
+       REQ_DBE 1, and a single-bit error is corrected
+     - Errors
+   * - ``top:test_parity:test_reference_count_errors``
+     - A corrected count, and an uncorrectable one that locks the line,
+       META_ERROR 1
+     - Reference counts and miss entries, DR-15
+   * - ``top:test_parity:test_miss_entry_double_bit``
+     - An uncorrectable miss entry drops its fill: DATA_ERROR, a record,
+       META_ERROR 1
+     - Reference counts and miss entries, DR-15
+   * - ``top:test_park:test_park_beats_unsent``
+     - Beat 3 faults while beats 4 to 7 are held by the shader, then REPLAY
+     - Fault parking and replay, DR-12
+   * - ``top:test_park:test_park_paused_shader``
+     - Beats with gaps, a fault on beat 3 and one REPLAY
+     - Fault parking and replay, DR-12
+   * - ``top:test_park:test_park_cancel_beats_arriving``
+     - CANCEL before beats 5 to 7 arrive: beats 3 to 7 return XLATE_FAULT, one
+       record
+     - Fault parking and replay, DR-12
+   * - ``top:test_park:test_park_invalidate_pending``
+     - Texel cache and TLB invalidates complete while a warp is parked
+     - Fault parking and replay, DR-12
+   * - ``top:test_park:test_park_all_slots_with_traffic``
+     - Sixteen parked warps under traffic, the 17th fault returns XLATE_FAULT
+       at once
+     - Park slots
+   * - ``top:test_park:test_park_trilinear_coarse_fault``
+     - A trilinear quad whose coarse level faults parks as a whole
+     - Fault parking and replay
+   * - ``top:test_perf:test_bilinear_throughput``
+     - RGBA8 bilinear rate on one 64x64 texture
+     - Performance targets, DR-3
+   * - ``top:test_perf:test_bilinear_throughput_16_textures``
+     - The same on 16 textures of 16x16, reported against the target
+     - Performance targets, DR-4
+   * - ``top:test_perf:test_miss_latency``
+     - Cycles from beat 0 to the AR of its line fill, reported
+     - microarchitecture
+   * - ``top:test_perf:test_axi_read_utilisation``
+     - R channel busy cycles on the trilinear workload
+     - Performance targets, DR-5
+   * - ``top:test_prefetch:test_rewrite_during_prefetch``
+     - A descriptor rewritten and invalidated while its prefetch is in flight
+     - Control port and registers, DR-22
+   * - ``top:test_prefetch:test_failed_prefetch_records``
+     - DECERR on descriptors of parked, cancelled, masked and ordinary beats,
+       one record each
+     - Fault queue, DR-23
+   * - ``top:test_random:test_random_nearest_rgba8``
+     - Random nearest RGBA8 warps with pauses, back-pressure and scattered
+       pages
+     - Texel coordinates, Credits
+   * - ``top:test_random:test_random_linear_rgba8``
+     - The same with linear filters
+     - Filtering
+   * - ``top:test_random:test_random_anisotropic``
+     - Random anisotropic quads with per-lane probe counts
+     - Probes and passes, DR-17
+   * - ``top:test_random:test_random_formats``
+     - Random warps over every format
+     - Texel conversion
+   * - ``top:test_refetch:test_refetch_double_bit``
+     - See Limits and refetch causes
+     - Data store errors
+   * - ``top:test_refetch:test_refetch_double_bit_bad_recorded_pa``
+     - See Limits and refetch causes
+     - Data store errors
+   * - ``top:test_refetch:test_refetch_state_parity``
+     - See Limits and refetch causes
+     - Data store errors
+   * - ``top:test_refetch:test_refetch_bus_error_line_state_parity``
+     - See Limits and refetch causes
+     - Data store errors, Rules settled by model checking
+   * - ``top:test_refetch:test_refetch_faulted_line_state_parity``
+     - See Limits and refetch causes
+     - Data store errors, Rules settled by model checking
+   * - ``top:test_refetch:test_no_refetch_bus_error_line_tag_parity``
+     - See Limits and refetch causes
+     - Data store errors
+   * - ``top:test_refetch:test_no_refetch_ready_line_tag_parity``
+     - See Limits and refetch causes
+     - Data store errors
+   * - ``top:test_refetch_timing:test_refetch_ar_after_detection``
+     - See Refetch timing and two faults in one refetch
+     - Data store errors, DR-8, DR-27
+   * - ``top:test_refetch_timing:test_refetch_word_lost_state_flip_on_close``
+     - See Refetch timing and two faults in one refetch
+     - Data store errors
+   * - ``top:test_refetch_timing:test_refetch_word_lost_before_pending_state_flip``
+     - See Refetch timing and two faults in one refetch
+     - Data store errors, DR-28
+   * - ``top:test_refetch_timing:test_state_refetch_behind_bus_error_fill``
+     - See Refetch timing and two faults in one refetch
+     - Data store errors
+   * - ``top:test_refetch_timing:test_state_refetch_behind_lost_fill_entry``
+     - See Refetch timing and two faults in one refetch
+     - Data store errors, Reference counts and miss entries
+   * - ``top:test_refetch_timing:test_second_refetch_ahead_of_held_close``
+     - See Refetch timing and two faults in one refetch (known failure)
+     - Data store errors, DR-29
+   * - ``top:test_reset:test_reset_mid_traffic``
+     - Reset with fills and walks outstanding, then traffic from the reset
+       state
+     - Reset in mid-traffic
+   * - ``top:test_reset:test_first_cycle_access``
+     - An APB read and a result credit in the first cycle after reset
+     - Clock and reset
+   * - ``top:test_reset:test_beat_after_first_credit``
+     - A request beat in the cycle after the first request credit
+     - Clock and reset, Credits
+   * - ``top:test_reset:test_minimum_reset_mid_traffic``
+     - See Limits and refetch causes
+     - Clock and reset, Reset in mid-traffic
+   * - ``top:test_review:test_border_back_to_back``
+     - CLAMP_TO_BORDER quads on samplers of different border colours,
+       alternating
+     - Filtering, DR-2
+   * - ``top:test_review:test_cube_lod_scaled_directions``
+     - Cube LOD from face coordinates does not change with scaled directions
+     - Level of detail, DR-1
+   * - ``top:test_review:test_accuracy_every_probe_count``
+     - Every N from 1 to 16 on every format, within the bound of the float64
+       path
+     - Performance targets, DR-6, DR-19
+   * - ``top:test_review:test_small_coarse_weight_rgba16f``
+     - An RGBA16F coarse texel of weight 2^-24 gives 0x3404
+     - Filtering, DR-19
+   * - ``top:test_review:test_r32f_cancellation``
+     - R32F cancellation at alpha one half gives 0x0408
+     - Filtering, DR-19
+   * - ``top:test_smoke:test_reset_credits_id``
+     - Reset, the 32 request credits and the ID register
+     - Clock and reset, Credits
+   * - ``top:test_smoke:test_nearest_rgba8_warp``
+     - One warp of nearest RGBA8 at level 0
+     - Shader request port, Result port
+   * - ``top:test_soak:test_soak_mixed``
+     - Every op, view and fault at once (Soak runs)
+     - all
+   * - ``top:test_soak:test_soak_fault_pressure``
+     - Slow software, so the fault queue overflows and park slots run out (Soak
+       runs)
+     - Fault queue, Park slots
+   * - ``top:test_soak:test_soak_reset``
+     - Reset with everything outstanding, then checked traffic (Soak runs)
+     - Reset in mid-traffic
+   * - ``top:test_spec_registers:test_reset_values``
+     - See Specification checks
+     - Control port and registers
+   * - ``top:test_spec_registers:test_access_types``
+     - See Specification checks
+     - Control port and registers
+   * - ``top:test_spec_registers:test_interrupt_set_mask_clear``
+     - See Specification checks
+     - Control port and registers
+   * - ``top:test_spec_registers:test_counters_count_and_clear``
+     - See Specification checks
+     - Control port and registers
+   * - ``top:test_spec_registers:test_ctrl_enable``
+     - See Specification checks
+     - Control port and registers
+   * - ``top:test_spec_registers:test_invalidates_one_at_a_time``
+     - See Specification checks
+     - Control port and registers
+   * - ``top:test_spec_registers:test_table_bases_and_counts_at_limits``
+     - See Specification checks
+     - Control port and registers, Descriptor, Sampler
+   * - ``top:test_spec_sampling:test_credits_under_back_pressure``
+     - See Specification checks
+     - Credits, Result port
+   * - ``top:test_spec_sampling:test_request_credit_after_beat_7``
+     - See Specification checks
+     - Credits
+   * - ``top:test_spec_sampling:test_border_colour_every_format``
+     - See Specification checks
+     - Texel coordinates, Texel conversion
+   * - ``top:test_spec_sampling:test_lod_bias_and_clamp_limits``
+     - See Specification checks
+     - Level of detail
+   * - ``top:test_spec_sampling:test_small_and_odd_levels``
+     - See Specification checks
+     - Levels, layers and tiles, Texel coordinates
+   * - ``top:test_spec_sampling:test_largest_textures``
+     - See Specification checks
+     - Levels, layers and tiles
+   * - ``top:test_spec_sampling:test_special_texels``
+     - See Specification checks
+     - Special values, Texel conversion
+   * - ``top:test_spec_sampling:test_64k_page_ignores_low_ppn_bits``
+     - See Specification checks
+     - MMU port
+   * - ``top:test_update_window:test_invalidate_stalled_quad/kind=okay``,
+       ``top:test_update_window:test_invalidate_stalled_quad/kind=slverr``,
+       ``top:test_update_window:test_invalidate_stalled_quad/kind=decerr``,
+       ``top:test_update_window:test_invalidate_stalled_quad/kind=xlate``
+     - See Line state updates at the end of a fill
+     - Texel cache clear point
+   * - ``top:test_update_window:test_invalidate_hits_on_set/kind=okay``,
+       ``top:test_update_window:test_invalidate_hits_on_set/kind=slverr``,
+       ``top:test_update_window:test_invalidate_hits_on_set/kind=decerr``,
+       ``top:test_update_window:test_invalidate_hits_on_set/kind=xlate``
+     - See Line state updates at the end of a fill
+     - Texel cache clear point
+   * - ``top:test_update_window:test_own_clear_near_last_beat/kind=okay``,
+       ``top:test_update_window:test_own_clear_near_last_beat/kind=slverr``,
+       ``top:test_update_window:test_own_clear_near_last_beat/kind=decerr``,
+       ``top:test_update_window:test_own_clear_near_last_beat/kind=xlate``
+     - See Line state updates at the end of a fill
+     - Texel cache clear point
+   * - ``top:test_update_window:test_reset_near_last_beat/kind=okay``,
+       ``top:test_update_window:test_reset_near_last_beat/kind=slverr``,
+       ``top:test_update_window:test_reset_near_last_beat/kind=decerr``,
+       ``top:test_update_window:test_reset_near_last_beat/kind=xlate``
+     - See Line state updates at the end of a fill
+     - Reset in mid-traffic, Texel cache clear point
+   * - ``top:test_update_window:test_split_pass_invalidate/kind=okay``,
+       ``top:test_update_window:test_split_pass_invalidate/kind=slverr``,
+       ``top:test_update_window:test_split_pass_invalidate/kind=xlate``
+     - See Line state updates at the end of a fill
+     - Texel cache clear point
+   * - ``top:test_update_window:test_split_pass_own_clear/kind=okay``,
+       ``top:test_update_window:test_split_pass_own_clear/kind=slverr``,
+       ``top:test_update_window:test_split_pass_own_clear/kind=xlate``
+     - See Line state updates at the end of a fill
+     - Texel cache clear point
+   * - ``top:test_update_window:test_split_pass_locked_first/kind=okay/action=invalidate``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=okay/action=own``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=slverr/action=invalidate``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=slverr/action=own``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=xlate/action=invalidate``,
+       ``top:test_update_window:test_split_pass_locked_first/kind=xlate/action=own``
+     - See Line state updates at the end of a fill
+     - Texel cache clear point
+
+.. list-table:: Unit bench ``addr``
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``unit:addr:test_one_texel_level``
+     - Texel centres and half-texel edges of a 1x1 level under every mode
+     - Texel coordinates
+   * - ``unit:addr:test_special_coordinates``
+     - NaN, infinities, denormals and negative zero under every mode
+     - Special values, Texel coordinates
+   * - ``unit:addr:test_clamp_border_edges``
+     - Edges of non-power-of-two levels under clamp and border
+     - Texel coordinates
+   * - ``unit:addr:test_levels_and_layers``
+     - Level 14, deep arrays and line addresses that wrap at 2^41
+     - Levels, layers and tiles
+   * - ``unit:addr:test_formats``
+     - Tiles and banks of every format
+     - Levels, layers and tiles
+   * - ``unit:addr:test_anisotropic_trilinear``
+     - Probe counts 1 to 16 per lane, blending lanes and lanes that sit out
+       passes
+     - Probes and passes
+   * - ``unit:addr:test_split``
+     - Footprints across the seam of odd wrapped levels and lanes far apart
+     - Probes and passes
+   * - ``unit:addr:test_cube_seams``
+     - Footprints across every edge and corner of every face, 1x1 faces
+       included
+     - Cube seams and corners
+   * - ``unit:addr:test_null_quads``
+     - Null quads, error quads and quads without an active lane make one null
+       pass
+     - Results and status
+   * - ``unit:addr:test_random``
+     - Random textures, samplers and lanes with back-pressure
+     - Texel coordinates, Probes and passes
+   * - ``unit:addr:test_throughput``
+     - Single-pass quads without conflicts at one per clock
+     - microarchitecture
+
+.. list-table:: Unit bench ``cache``
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``unit:cache:same_line_twice``
+     - Two quads on one line make one allocation, one hit and one miss
+     - Ordering and shared resources
+   * - ``unit:cache:same_set_back_to_back``
+     - Back-to-back sub-passes on one set never allocate one line twice
+     - Ordering and shared resources
+   * - ``unit:cache:locked_set``
+     - 17 lines of one set with fills held: 16 ways lock and the next lookup
+       stalls until one frees
+     - Ordering and shared resources
+   * - ``unit:cache:many_misses_reverse_fills``
+     - More than 64 fills held and returned in reverse order
+     - Memory port
+   * - ``unit:cache:random_traffic``
+     - Random passes with bus errors and translation faults against the bench's
+       line model
+     - Ordering and shared resources, Errors
+   * - ``unit:cache:hit_throughput``
+     - 200 hit sub-passes in at most 212 cycles
+     - microarchitecture
+   * - ``unit:cache:fifo_full``
+     - 600 quads fill the footprint FIFO while the data store is held, then
+       drain
+     - Footprint FIFO and side array
+   * - ``unit:cache:replacement``
+     - Heavy replacement over 700 lines never evicts a referenced way
+     - Ordering and shared resources
+   * - ``unit:cache:bus_and_xlate_errors``
+     - Bus-error and faulted lines give their status, and a later lookup
+       allocates again
+     - Errors, Ordering and shared resources
+   * - ``unit:cache:double_bit_error_refetch``
+     - One refetch cures a double-bit error, and an error that survives two
+       refetches gives DATA_ERROR with a record
+     - Data store errors
+   * - ``unit:cache:single_bit_error``
+     - A single-bit error is corrected and counts DATA_SBE without a refetch
+     - Data store errors
+   * - ``unit:cache:fifo_payload_error``
+     - Lost payloads on two quads' entries and one side-word copy: DATA_ERROR,
+       FIFO_DBE 3, records of address zero
+     - Footprint FIFO and side array
+   * - ``unit:cache:tag_parity_error``
+     - A tag parity error forces one miss and counts TAG_PARITY once
+     - Errors
+   * - ``unit:cache:state_parity_at_head``
+     - A bad state at the head refetches once and counts STATE_PARITY
+     - Data store errors, DR-11
+   * - ``unit:cache:refcount_errors``
+     - A corrected count, and a lost count that pins its line until an
+       invalidate
+     - Reference counts and miss entries, DR-15
+   * - ``unit:cache:invalidate``
+     - A line is fetched again after an invalidate
+     - Texel cache clear point
+   * - ``unit:cache:miss_table_traffic``
+     - Random passes through the real miss table with bus errors and faults
+     - Ordering and shared resources, Errors
+   * - ``unit:cache:miss_table_locked_set``
+     - The locked set case with the real miss table
+     - Ordering and shared resources
+   * - ``unit:cache:miss_table_refetch``
+     - The refetch cases of ``unit:cache:double_bit_error_refetch`` with the
+       real miss table
+     - Data store errors
+   * - ``unit:cache:miss_table_state_parity_in_flight``
+     - A bad state on a line whose fill is held: one refetch after the fill
+     - Data store errors, DR-11
+   * - ``unit:cache:random_errors``
+     - Random traffic while READY lines take single- and double-bit errors
+     - Data store errors
+   * - ``unit:cache:miss_table_random_errors``
+     - The same with the real miss table
+     - Data store errors
+   * - ``unit:cache:miss_throughput``
+     - 48 one-miss and 24 two-miss sub-passes each taken within 52 cycles
+     - microarchitecture
+   * - ``unit:cache:tight_miss_table``
+     - A modelled miss table of two entries under random traffic
+     - Ordering and shared resources
+   * - ``unit:cache:corner_texel_shares_bank``
+     - A cube corner texel reads no memory and leaves its bank to another texel
+     - Cube seams and corners
+   * - ``unit:cache:data_flag_errors``
+     - A line closed with the data flag gives DATA_ERROR with one record per
+       quad, and bus errors and faults decide first
+     - Reference counts and miss entries, Errors
+   * - ``unit:cache:tag_parity_at_head``
+     - A bad tag at the head needs no VA for a READY line, and a refetch from
+       the recorded PA counts no TAG_PARITY
+     - Data store errors
+   * - ``unit:cache:miss_table_entry_lost``
+     - A fill entry's slot reference made uncorrectable: DATA_ERROR, one record
+       from the data store
+     - Reference counts and miss entries, DR-15
+   * - ``unit:cache:miss_table_tag_bad_without_address``
+     - A faulted line with a bad tag is refetched without translation and gives
+       DATA_ERROR with a record of address zero
+     - Data store errors
+   * - ``unit:cache:miss_table_refetch_lost``
+     - See Refetch watch in the cache bench
+     - Data store errors
+   * - ``unit:cache:invalidate_with_sub_pass_stalled``
+     - A sub-pass holding a hit at TAG gives it back through the clear and
+       looks up again
+     - Texel cache clear point, DR-21
+   * - ``unit:cache:clear_waits_for_hidden_pending``
+     - The clear point waits for a fill whose slot's state went bad, modelled
+       miss table
+     - Texel cache clear point, DR-24
+   * - ``unit:cache:miss_table_clear_waits_for_hidden_pending``
+     - The same with the real miss table's idle flag
+     - Texel cache clear point, DR-24
+   * - ``unit:cache:locked_set_clears_itself``
+     - A set locked by lost counts clears after 1,024 cycles without an
+       invalidate
+     - Texel cache clear point, DR-21
+   * - ``unit:cache:invalidates_under_traffic``
+     - Invalidates at random points of random traffic leave no reference behind
+     - Texel cache clear point
+   * - ``unit:cache:fill_to_read``
+     - At most two cycles from a fill's last R beat to the head's read
+     - microarchitecture, DR-8
+   * - ``unit:cache:read_with_last_fill_write``
+     - Reads in the cycle the banks write the last beat take the fill register
+     - microarchitecture, DR-26
+   * - ``unit:cache:read_with_other_fill_write``
+     - Reads of a resident line while its banks write other rows
+     - microarchitecture
+   * - ``unit:cache:invalidate_with_full_fifo``
+     - The clear waits for sub-passes held behind a full FIFO
+     - Texel cache clear point, DR-21
+   * - ``unit:cache:fifo_payload_error_with_line_errors``
+     - A lost payload still returns its line's translation fault or bus error,
+       with no FAULT_DATA record
+     - Errors
+   * - ``unit:cache:refetch_watch_state_flip_at_pending``
+     - See Refetch watch in the cache bench
+     - Data store errors, DR-25
+   * - ``unit:cache:miss_table_refetch_watch_state_flip``
+     - See Refetch watch in the cache bench
+     - Data store errors, DR-25
+   * - ``unit:cache:miss_table_refetch_waits_past_fill``
+     - See Refetch watch in the cache bench
+     - Data store errors, DR-25
+   * - ``unit:cache:tag_parity_bad_state_at_head``
+     - A bad state and a bad tag at the head count TAG_PARITY with STATE_PARITY
+     - Data store errors
+   * - ``unit:cache:bus_line_bad_tag_names_no_address``
+     - A bus-error line with a bad tag gives BUS_ERROR, no fault address and no
+       record from the data store
+     - Data store errors, Fault queue
+   * - ``unit:cache:fifo_payload_error_faulted_line_bad_tag``
+     - A lost payload on a faulted line with a bad tag gives DATA_ERROR with a
+       record of address zero
+     - Errors
+   * - ``unit:cache:miss_table_refetch_lost_state_flip``
+     - See Refetch watch in the cache bench
+     - Data store errors, DR-28
+   * - ``unit:cache:miss_table_refetch_waits_past_fill_data_error``
+     - See Refetch watch in the cache bench
+     - Data store errors, DR-28
+   * - ``unit:cache:refetch_waits_past_fill_data_error_late_pending``
+     - See Refetch watch in the cache bench
+     - Data store errors, DR-28
+
+.. list-table:: Unit bench ``ctrl``
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``unit:ctrl:credits_after_reset``
+     - 32 request credits on consecutive cycles, the first by the fourth cycle
+       after reset
+     - Credits
+   * - ``unit:ctrl:warp_in_and_out``
+     - Payload, tags, the empty-mask null quad, idle and the returned credit of
+       one warp
+     - Shader request port
+   * - ``unit:ctrl:oldest_first``
+     - Waiting warps issue in acceptance order at one quad per clock
+     - Ordering and shared resources
+   * - ``unit:ctrl:same_warp_id_waits``
+     - A younger warp with the same warp id waits for the older one's beat 7
+     - Ordering and shared resources, DR-13
+   * - ``unit:ctrl:hold_and_replay``
+     - A held warp stops and REPLAY issues it again from the held beat
+     - Fault parking and replay
+   * - ``unit:ctrl:hold_before_arrival``
+     - Beats that arrive while the warp is held wait for REPLAY
+     - Fault parking and replay, DR-12
+   * - ``unit:ctrl:cancel_issues_null``
+     - CANCEL issues the rest of the warp as null XLATE_FAULT quads
+     - Fault parking and replay
+   * - ``unit:ctrl:invalidate_stops_issue``
+     - A descriptor invalidate holds issue and a texel invalidate does not
+     - Control port and registers
+   * - ``unit:ctrl:request_ram_double_error``
+     - A double-bit error in a stored beat gives a DATA_ERROR null quad and a
+       record
+     - Errors
+   * - ``unit:ctrl:random_traffic``
+     - Random warps with reused warp ids under credits and back-pressure
+     - Ordering and shared resources, Credits
+   * - ``unit:ctrl:sustained_rate``
+     - Back-to-back warps issue at one quad per clock
+     - microarchitecture
+   * - ``unit:ctrl:reset_mid_traffic``
+     - A reset with warps in flight drops them and advertises 32 credits again
+     - Reset in mid-traffic
+   * - ``unit:ctrl:prefetch_hints``
+     - One hint per accepted beat with an active lane, none for empty beats or
+       cancelled warps
+     - microarchitecture, DR-23
+   * - ``unit:ctrl:request_ram_errors_wait_for_records``
+     - Three beats with double-bit errors while the fault port is held off each
+       keep their record
+     - Fault queue
+   * - ``unit:ctrl:reset_values``
+     - Every mapped register reads its reset value
+     - Control port and registers
+   * - ``unit:ctrl:read_write_fields``
+     - RW fields keep exactly their bits and drive the configuration
+     - Control port and registers
+   * - ``unit:ctrl:unmapped_addresses``
+     - Unmapped addresses answer PSLVERR, read zero and ignore writes
+     - Control port and registers
+   * - ``unit:ctrl:invalidates``
+     - Each invalidate's wait and its busy bit
+     - Control port and registers
+   * - ``unit:ctrl:fault_queue_view``
+     - Head record fields, queue status, pop, clear-overflow and the queue
+       interrupt
+     - Fault queue
+   * - ``unit:ctrl:park_view_and_commands``
+     - PARK_VALID, every PARK_INFO word and PARK_CMD
+     - Park slots
+   * - ``unit:ctrl:error_counters``
+     - Error counters count, clear on write, saturate and set COUNTER_CHANGED
+       when enabled
+     - Control port and registers
+   * - ``unit:ctrl:perf_counters``
+     - PERF_CYCLES counts every cycle, the others count, wrap and clear on
+       write
+     - Control port and registers
+   * - ``unit:ctrl:counters_add_events_of_one_cycle``
+     - Events of one counter from several units in one cycle add up
+     - Control port and registers
+   * - ``unit:ctrl:counter_clear_meets_event``
+     - A counter cleared in the cycle of its events reads their number
+     - Control port and registers
+   * - ``unit:ctrl:inv_busy_per_bit``
+     - Each INVALIDATE bit alone sets STATUS.INV_BUSY
+     - Control port and registers
+   * - ``unit:ctrl:results_wait_for_credits``
+     - No result without a credit, none lost, data cleared by mask and status
+     - Result port, Credits
+   * - ``unit:ctrl:fault_parks_warp``
+     - A faulted beat parks its warp, later beats drop and REPLAY waits for
+       idle
+     - Fault parking and replay
+   * - ``unit:ctrl:no_free_park_slot``
+     - With 16 slots taken a faulted beat is sent as XLATE_FAULT with an
+       unparked record
+     - Park slots
+   * - ``unit:ctrl:queue_order_and_overflow``
+     - Records of every source kept in arrival order up to 64, then dropped
+       with overflow
+     - Fault queue
+
+.. list-table:: Unit bench ``dsc``
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``unit:dsc:hits_and_fills``
+     - Few indices, mostly hits after the first fetch
+     - Ordering and shared resources
+   * - ``unit:dsc:invalidate``
+     - An invalidate makes every entry fetch again
+     - Control port and registers
+   * - ``unit:dsc:replacement_under_pins``
+     - More indices than entries with many entries pinned
+     - Ordering and shared resources
+   * - ``unit:dsc:parity_refetch``
+     - Flipped stored bits refetch and return the right state, DESC_PARITY
+     - Errors
+   * - ``unit:dsc:border_faults``
+     - Border parity reports from the filter drop the sampler entry and make
+       DATA records
+     - Errors
+   * - ``unit:dsc:overlapped_fetches``
+     - Many fetches in flight return out of order, quads see their own entries
+       in order
+     - Ordering and shared resources
+   * - ``unit:dsc:lookahead_errors``
+     - Failed fetches started by hints are reported with the quad that uses
+       them
+     - Fault queue
+   * - ``unit:dsc:invalidate_during_fetches``
+     - An invalidate waits for fetches in flight and drops their data
+     - Control port and registers
+   * - ``unit:dsc:prefetch_ahead``
+     - 16 fetches of each kind in flight, failed prefetches make no record
+     - microarchitecture, DR-23
+   * - ``unit:dsc:prefetch_masked_and_failed``
+     - Stray and failing hints make no record and no entry
+     - Fault queue, DR-23
+   * - ``unit:dsc:rewrite_during_prefetch``
+     - Tables rewritten and invalidated under prefetches, later quads see the
+       new tables
+     - Control port and registers, DR-22
+   * - ``unit:dsc:tag_parity``
+     - Tag, valid and parity flips never hit and count DESC_PARITY once each
+     - Descriptor cache metadata
+   * - ``unit:dsc:pin_errors``
+     - Single pin-count errors repaired, double ones count META_ERROR once and
+       keep the entry
+     - Descriptor cache metadata
+   * - ``unit:dsc:many_metadata_errors_in_one_cycle``
+     - 70 tag errors and 40 pin-count errors of one cycle are all counted
+     - Descriptor cache metadata, Control port and registers
+
+.. list-table:: Unit bench ``filter``
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``unit:filter:nearest_formats``
+     - Nearest single-probe quads over every uncompressed format
+     - Texel conversion
+   * - ``unit:filter:bilinear_border``
+     - Bilinear quads with border texels and zero weights under stalls
+     - Filtering, Texel coordinates
+   * - ``unit:filter:trilinear_anisotropic``
+     - Blended levels and up to 16 probes per lane
+     - Filtering, Probes and passes
+   * - ``unit:filter:special_values``
+     - Infinities, NaNs and denormals in FP16 and FP32 texels
+     - Special values
+   * - ``unit:filter:status_and_null``
+     - Null quads and error statuses mixed with good quads
+     - Results and status
+   * - ``unit:filter:cube_corners``
+     - Linear footprints with one texel off both edges of a cube face
+     - Cube seams and corners
+   * - ``unit:filter:border_parity``
+     - Flipped bits in the border copy give DATA_ERROR
+     - Errors
+   * - ``unit:filter:review_rounded_weights``
+     - An FP16 texel of weight 2^-24 beside 0.25 and R32F cancellation
+     - Filtering, DR-19
+   * - ``unit:filter:pass_per_clock``
+     - Single-pass quads leave one per clock
+     - microarchitecture
+
+.. list-table:: Unit bench ``lod``
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``unit:lod:test_magnification_and_minification``
+     - Lambda on both sides of the magnification boundary
+     - Level of detail
+   * - ``unit:lod:test_specification_example``
+     - The worked example of the level of detail section
+     - Level of detail
+   * - ``unit:lod:test_special_values``
+     - Zero, denormal, NaN and infinite gradients, coordinates and LOD values
+     - Special values, Level of detail
+   * - ``unit:lod:test_bias_and_clamp_extremes``
+     - Bias and clamp at their extremes
+     - Level of detail
+   * - ``unit:lod:test_mip_modes_and_last_level``
+     - Every mip mode and the last level
+     - Level of detail
+   * - ``unit:lod:test_probe_counts``
+     - Every ratio N from 1 to 16 under every maximum anisotropy, along both
+       axes
+     - Probes and passes
+   * - ``unit:lod:test_lane_mask_and_status``
+     - Inactive lanes and error statuses pass through
+     - Results and status
+   * - ``unit:lod:test_array_layers``
+     - Layer selection of 2D arrays
+     - Levels, layers and tiles
+   * - ``unit:lod:test_quad_differences``
+     - FP32 coarse differences: cancellation, alignment, rounding, overflow
+     - Derivatives, Floating-point conventions
+   * - ``unit:lod:test_cube_faces``
+     - Every face, axis ties, scaled directions and derivatives across faces
+     - Cube face selection, DR-17
+   * - ``unit:lod:test_cube_special_values``
+     - Special values in cube directions
+     - Cube face selection, Special values
+   * - ``unit:lod:test_cube_random``
+     - Random cube quads against the model
+     - Cube face selection
+   * - ``unit:lod:test_cube_accuracy``
+     - Face coordinates and lambda against float64
+     - Cube face selection, Level of detail
+   * - ``unit:lod:test_random_with_backpressure``
+     - Random quads with output back-pressure
+     - Level of detail
+   * - ``unit:lod:test_random_full_rate``
+     - One quad per clock in and out
+     - microarchitecture
+   * - ``unit:lod:test_cube_zero_derivatives``
+     - Lanes along one ray or a denormal apart give zero face derivatives
+     - Derivatives, Cube face selection
+
+.. list-table:: Unit bench ``miss``
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``unit:miss:fills``
+     - Fills translate, issue one two-beat AR each and end READY
+     - Memory port
+   * - ``unit:miss:full_table``
+     - 128 fills in flight and allocation waits for a free entry
+     - Memory port, DR-7
+   * - ``unit:miss:fill_rate``
+     - One AR per clock with quick translations and memory
+     - microarchitecture
+   * - ``unit:miss:translation_faults``
+     - A translation fault ends the line in ERROR with the flag, without an AR
+       or a record
+     - Errors
+   * - ``unit:miss:bus_errors``
+     - SLVERR or DECERR on either beat: line ERROR, a LINE_BUS record and a
+       count
+     - Errors, Fault queue
+   * - ``unit:miss:descriptor_client``
+     - Descriptor fetches share the AR channel and get their beats back by ID
+     - Memory port
+   * - ``unit:miss:refetches``
+     - A refetch marks PENDING, reads the recorded address with ARID 0x80 and
+       rewrites the line
+     - Data store errors
+   * - ``unit:miss:refetch_translates``
+     - A slot without a recorded address translates first
+     - Data store errors, DR-14
+   * - ``unit:miss:refetch_waits_for_fill``
+     - A refetch waits for the fill that owns its slot before PENDING
+     - Data store errors, DR-14
+   * - ``unit:miss:refetch_under_updates``
+     - The refetch AR leaves as on a quiet table while bursts complete every
+       cycle
+     - Data store errors, DR-27
+   * - ``unit:miss:ar_priority``
+     - Refetch first, then the descriptor fetch, then fills
+     - Ordering and shared resources
+   * - ``unit:miss:entry_word_errors``
+     - Single-bit entry errors corrected, double-bit ones end the line in ERROR
+     - Reference counts and miss entries
+   * - ``unit:miss:refetch_errors``
+     - A refetch that faults or gets a bus error ends its line in ERROR
+     - Data store errors
+   * - ``unit:miss:stress``
+     - Back-pressure, faults, bus errors, refetches and descriptor fetches at
+       once
+     - Memory port, Errors
+   * - ``unit:miss:refetch_entry_errors``
+     - Refetch entry errors corrected, translated again or dropped with the
+       data flag
+     - Reference counts and miss entries
+   * - ``unit:miss:refetch_bad_va``
+     - A refetch with a VA from a bad tag uses the recorded address or closes
+       with the data flag
+     - Data store errors
+   * - ``unit:miss:refetch_lost_before_pending``
+     - A refetch whose word is lost while a fill owns the slot closes it with
+       the data flag after the fill
+     - Data store errors, DR-28
+   * - ``unit:miss:meta_errors_together``
+     - Two uncorrectable words in one cycle count META_ERROR twice
+     - Control port and registers, Reference counts and miss entries
+   * - ``unit:miss:spare_entries``
+     - The spare flag says that at least two fill entries are free
+     - microarchitecture
+   * - ``unit:miss:miss_latency``
+     - A fill's AR within 6 cycles of its allocation with a TLB hit
+     - microarchitecture
+   * - ``unit:miss:close_starvation``
+     - Faulting entries cannot hold off an older entry's close
+     - microarchitecture
+   * - ``unit:miss:bus_close_order``
+     - LINE_BUS records leave in the order of their bursts' last beats
+     - Fault queue
+   * - ``unit:miss:idle_flag``
+     - The idle flag falls after an allocation and rises after the line's last
+       update and record
+     - Texel cache clear point, DR-24
+
+.. list-table:: Unit bench ``utlb``
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``unit:utlb:hits_and_page_sizes``
+     - A miss walks once and later lookups hit, 4 KiB and 64 KiB pages
+     - MMU port
+   * - ``unit:utlb:hit_rate``
+     - Back-to-back hits at one per clock
+     - microarchitecture
+   * - ``unit:utlb:merged_walks``
+     - Misses to one page wait on its walk and issue none of their own
+     - Ordering and shared resources
+   * - ``unit:utlb:eight_walks``
+     - At most eight pages walk at once, the ninth stalls
+     - MMU port
+   * - ``unit:utlb:faults``
+     - A faulting walk answers every waiter with a fault and stores nothing
+     - MMU port, Errors
+   * - ``unit:utlb:invalidate``
+     - The invalidate waits for outstanding walks, then clears every entry
+     - Control port and registers
+   * - ``unit:utlb:parity_error``
+     - A matching entry with bad parity is dropped, counted and walked again
+     - Errors
+   * - ``unit:utlb:random_traffic``
+     - Random lookups over mixed page sizes with out-of-order walks
+     - MMU port
+
+.. list-table:: Gate-level test
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``gate:test_gate_bilinear:test_bilinear_rgba8_misses``
+     - Three warps of RGBA8 bilinear on a cold cache against the model, on the
+       whole-block netlist
+     - Shader request port, Result port
