@@ -1299,7 +1299,7 @@ document, the index names that section.
      - The same with linear filters
      - Filtering
    * - ``top:test_random:test_random_anisotropic``
-     - Random anisotropic quads with per-lane probe counts
+     - Random anisotropic warps of SAMPLE, SAMPLE_BIAS and SAMPLE_GRAD
      - Probes and passes, DR-17
    * - ``top:test_random:test_random_formats``
      - Random warps over every format
