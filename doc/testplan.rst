@@ -241,8 +241,8 @@ on top of the expected ones. Record and counter mismatches are collected and
 reported together at the end, so one of them does not stop the run, while a
 result mismatch fails at once.
 ``top:test_soak:test_soak_reset`` resets the block with fills, walks, parked
-warps and records outstanding, and then runs more checked traffic. Seeds come from the
-run's seed, and every test prints one ``METRIC`` line with its warps, results
+warps and records outstanding, and then runs more checked traffic. Seeds come
+from the run's seed, and every test prints one ``METRIC`` line with its warps, results
 and fault records.
 
 Line and branch coverage
@@ -1553,7 +1553,8 @@ document, the index names that section.
        drain
      - Footprint FIFO and side array
    * - ``unit:cache:replacement``
-     - Heavy replacement over 700 lines never evicts a referenced way
+     - Replacement over a pool of 700 lines, with every pass reading its own
+       line
      - Ordering and shared resources
    * - ``unit:cache:bus_and_xlate_errors``
      - Bus-error and faulted lines give their status, and a later lookup
