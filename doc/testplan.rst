@@ -242,8 +242,8 @@ reported together at the end, so one of them does not stop the run, while a
 result mismatch fails at once.
 ``top:test_soak:test_soak_reset`` resets the block with fills, walks, parked
 warps and records outstanding, and then runs more checked traffic. Seeds come
-from the run's seed, and every test prints one ``METRIC`` line with its warps, results
-and fault records.
+from the run's seed, and every test prints one ``METRIC`` line with its warps,
+results and fault records.
 
 Line and branch coverage
 ========================
