@@ -1341,7 +1341,9 @@ document, the index names that section.
      - See Refetch timing and two faults in one refetch
      - Data store errors, Reference counts and miss entries
    * - ``top:test_refetch_timing:test_second_refetch_ahead_of_held_close``
-     - See Refetch timing and two faults in one refetch (known failure)
+     - See Refetch timing and two faults in one refetch. It is a known
+       failure, and because its simulation stops, the runner also prints
+       ``top:test_refetch_timing.test_second_refetch_ahead_of_held_close``.
      - Data store errors, DR-29
    * - ``top:test_reset:test_reset_mid_traffic``
      - Reset with fills and walks outstanding, then traffic from the reset
