@@ -103,10 +103,14 @@ LAYOUT_HALO_abt_fe_reqram = 4 4
 export TNS_END_PERCENT = 100
 
 # Repair after clock tree synthesis runs from our own script, which lifts the
-# flow's cap on hold buffers
+# flow's cap on hold buffers to 100% of the instances unless a top sets its own
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_DIR)/pnr_cts_repair.tcl
 export HOLD_SLACK_MARGIN ?= 5
+# Hold repair of the read and check stages stopped at 100% with -124 ps left,
+# and at its steady rate of 11.7 ps per buffer it needs about 160%
+LAYOUT_HOLD_BUFFERS_abt_data_check = 200
+export LAYOUT_HOLD_BUFFER_PERCENT = $(or $(LAYOUT_HOLD_BUFFERS_$(SYNTH_TOP)),100)
 
 # Reduced layout sizes, set on real parameters of the top's RTL. They apply to
 # make pnr only, so make synth always reads the full size.

@@ -3,8 +3,8 @@
 # Every input port has a hold budget of 20 ps against a clock that reaches the
 # flops about 80 ps later at the fast corner, so hold repair needs a few
 # buffers on most input bits. That is more than the flow's cap of 20% of the
-# instances, so we run the same repair here with the cap raised.
-repair_timing_helper -max_buffer_percent 100
+# instances, so we run the same repair here with the cap from syn/config.mk.
+repair_timing_helper -max_buffer_percent $::env(LAYOUT_HOLD_BUFFER_PERCENT)
 
 set result [catch { detailed_placement } message]
 if { $result != 0 } {
