@@ -650,8 +650,7 @@ error handling table.
        with a FAULT_DATA record naming A (STATE_PARITY 1, REFETCH 1,
        META_ERROR 1). At least one round must detect the second bad state
        before R1's ERROR reaches the update register. It runs in about 30 s.
-   * - ``test_second_refetch_ahead_of_held_xlate_close``
-       (in ``test_refetch_xlate``)
+   * - ``top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close``
      - The same order with a translation fault in place of the lost word. A
        quad on a new line A whose page faults waits at the FIFO head while
        A's walk is held, and A's state parity is flipped, so R1 waits for the
@@ -1371,10 +1370,11 @@ document, the index names that section.
      - See Refetch timing and two faults in one refetch
      - Data store errors, Reference counts and miss entries
    * - ``top:test_refetch_timing:test_second_refetch_ahead_of_held_close``
-     - See Refetch timing and two faults in one refetch. It is a known
-       failure, and because its simulation stops, the runner also prints
-       ``top:test_refetch_timing.test_second_refetch_ahead_of_held_close``.
+     - See Refetch timing and two faults in one refetch
      - Data store errors, DR-29
+   * - ``top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close``
+     - See Refetch timing and two faults in one refetch
+     - Data store errors, MMU port, DR-29
    * - ``top:test_reset:test_reset_mid_traffic``
      - Reset with fills and walks outstanding, then traffic from the reset
        state
