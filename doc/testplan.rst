@@ -774,6 +774,15 @@ the 20x10 example and the line address of a texel), so that the model and the
 design cannot agree on the same mistake. The tests take the names that
 ``dv/run.py`` prints.
 
+``test_spec_rules`` holds rules whose situation depends on the order of two
+events, so each of its tests logs the cycles that show the situation was
+reached. The COUNTER_CHANGED test finds the edge at which a BUS_ERROR count sets
+the bit from the ``irq`` pin in a round without a clear, then places the
+IRQ_CLEAR access phase from two cycles before that edge to two after it, with
+the failing fill let go at the same cycle of every round. The IDLE test reads
+STATUS while the L2 model holds the table fetch, because ``finish`` waits for
+every burst before it reads IDLE. The module runs in about 5 s.
+
 .. list-table:: Rules and the tests that check them
    :header-rows: 1
    :widths: 62 38
@@ -844,3 +853,17 @@ design cannot agree on the same mistake. The tests take the names that
      - ``top:test_spec_sampling:test_special_texels``
    * - The low four PPN bits of a 64 KiB page are ignored
      - ``top:test_spec_sampling:test_64k_page_ignores_low_ppn_bits``
+   * - A COUNTER_CHANGED set event and an IRQ_CLEAR write that take effect in
+       the same cycle leave the bit set, a clear one cycle later clears it
+     - ``top:test_spec_rules:test_counter_set_and_clear_same_cycle``
+   * - A replayed warp keeps its age: replayed while two younger warps wait
+       with CTRL.ENABLE clear, it returns all eight results before theirs
+     - ``top:test_spec_rules:test_replay_keeps_age``
+   * - A fill whose walk has answered before a TLB invalidate, held on AR or
+       with its R beats held, reads the old frame after the page has moved,
+       and a later miss on the page walks again and reads the new frame
+     - ``top:test_spec_rules:test_fill_keeps_translation_across_tlb_invalidate``
+   * - STATUS.IDLE reads 0 with no warp slot in use while a descriptor and
+       sampler prefetch, a sampler prefetch alone or a descriptor prefetch
+       waiting on AR is outstanding, and 1 once it has ended
+     - ``top:test_spec_rules:test_idle_clear_with_table_fetch_outstanding``
