@@ -22,15 +22,27 @@ GATESIM_JOBS ?= 4
 GATESIM_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-# Tests run after the reset check
+# Tests run after the reset check. Unit benches run through test_gate_<unit>,
+# which adds the X watch on the control outputs.
 GATESIM_TEST_abt_tmu = --top abt_tmu --tests dv/gatesim --module test_gate_bilinear
 # The parity test of the micro-TLB flips a bit of an internal register, which
 # the netlist does not keep, so it stays with the RTL bench
 GATESIM_TEST_abt_utlb = --top abt_utlb_flat --bench abt_utlb_tb \
   --rename xlate_req_=req_ xlate_rsp_=rsp_ \
   --tie cfg texel_inval_pending desc_inval_pending desc_inval_go \
-  --tests dv/unit/utlb --module test_utlb \
+  --tests dv/unit/utlb --module test_gate_utlb \
   --testcase hits_and_page_sizes hit_rate merged_walks eight_walks faults invalidate random_traffic
+# The descriptor cache runs under its own bench top, which builds the
+# configuration word. The tests that flip RAM or metadata bits stay on RTL.
+# Cases named _idle_x hold the data inputs at X while their valid is low.
+GATESIM_TEST_abt_dsc = --top abt_dsc_flat --bench abt_dsc_tb \
+  --bench-sources rtl/abt_pkg.sv dv/unit/dsc/abt_dsc_tb.sv \
+  --rename quad_in_=in_ quad_out_=out_ fault_out_=fault_ prefetch_=pf_ \
+  --tests dv/unit/dsc --module test_gate_dsc \
+  --testcase hits_and_fills invalidate overlapped_fetches hits_and_fills_idle_x invalidate_idle_x
+GATESIM_TEST_abt_addr = --top abt_addr_flat --tests dv/unit/addr --module test_gate_addr \
+  --testcase test_null_quads test_anisotropic_trilinear test_split test_throughput \
+  test_null_quads_idle_x test_split_idle_x
 
 .PHONY: gatesim
 

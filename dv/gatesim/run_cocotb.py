@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
 """Runs a cocotb test module on a gate-level netlist in Icarus Verilog or Verilator."""
 import argparse
+import re
+import shutil
 import sys
+import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from gatesim_common import SIMULATORS, check_models, fail, macro_models, netlist_ports, strip_specify
+from gatesim_common import SIMULATORS, check_models, fail, macro_models, measurement, netlist_ports, strip_specify
+from reset_check import expected_values
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
@@ -20,10 +24,7 @@ def wrapper(bench, top, ports, renames, tied):
         if name in tied:
             connections.append(f"      .{name}({int(msb or 0) + 1}'d0)")
             continue
-        outside = name
-        for old, new in renames:
-            if name.startswith(old):
-                outside = new + name[len(old) :]
+        outside = rename(name, renames)
         outer.append(f"    {direction} wire {width}{outside}")
         connections.append(f"      .{name}({outside})")
     return (
@@ -32,14 +33,44 @@ def wrapper(bench, top, ports, renames, tied):
     )
 
 
+def control_outputs(top, ports, renames):
+    """Outputs the X watch samples, under their names in the bench.
+
+    These are the outputs of the reset check, without read data, and every
+    other valid, ready, credit or done.
+    """
+    unit = top[: -len("_flat")] if top.endswith("_flat") else top
+    outputs = [name for direction, _, name in ports if direction == "output"]
+    names = [name for name in expected_values(unit, outputs) if name != "prdata"]
+    names += [name for name in outputs if re.fullmatch(r".*(valid|ready|credit|done)", name) and name not in names]
+    return [rename(name, renames) for name in names]
+
+
+def rename(name, renames):
+    for old, new in renames:
+        if name.startswith(old):
+            return new + name[len(old) :]
+    return name
+
+
+def report(name, build, start):
+    """The step's /usr/bin/time figures, or its wall time alone where it ran without the timer."""
+    if (build / f"{name}.time").is_file():
+        print(f"  {name}: {measurement(build / f'{name}.time')}", flush=True)
+    else:
+        print(f"  {name}: {time.monotonic() - start:.1f} s wall, not measured further", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True, type=Path)
     parser.add_argument("--top", required=True, help="netlist module")
     parser.add_argument("--bench", help="toplevel name the tests expect, when it differs from --top")
+    parser.add_argument("--bench-sources", nargs="*", default=[], type=Path,
+                        help="files of a bench top written for the unit, used instead of a generated one")
     parser.add_argument("--rename", nargs="*", default=[], help="OLD=NEW port name prefixes")
     parser.add_argument("--tie", nargs="*", default=[], help="netlist inputs held at zero")
-    parser.add_argument("--tests", required=True, type=Path, help="folder of the test module")
+    parser.add_argument("--tests", required=True, type=Path, help="folder of the test module or of the unit bench it wraps")
     parser.add_argument("--module", required=True)
     parser.add_argument("--testcase", nargs="*", default=None)
     parser.add_argument("--build", required=True, type=Path)
@@ -55,6 +86,12 @@ def main():
     # The runner changes folder, so every path is made absolute
     args.netlist, args.build, args.tests = (path.resolve() for path in (args.netlist, args.build, args.tests))
     args.cells = [path.resolve() for path in args.cells]
+    args.bench_sources = [(ROOT / path).resolve() for path in args.bench_sources]
+    for path in args.bench_sources:
+        if not path.is_file():
+            fail(f"missing bench source {path}")
+    if args.bench_sources and not args.bench:
+        fail("--bench-sources needs --bench")
     text = args.netlist.read_text()
     models = macro_models(text)
     check_models(text, models + args.cells)
@@ -63,19 +100,32 @@ def main():
         args.cells = strip_specify(args.cells, args.build / "cells")
     sources = [args.netlist] + models + args.cells
     toplevel = args.top
+    renames = [tuple(item.split("=", 1)) for item in args.rename]
+    ports = netlist_ports(text, args.top)
+    watch = control_outputs(args.top, ports, renames)
     if args.simulator == "verilator" and not args.bench:
         # Only the top level is public in Verilator, so the netlist goes one level down
         args.bench = f"{args.top}_ports"
-    if args.bench and args.bench != args.top:
-        renames = [tuple(item.split("=", 1)) for item in args.rename]
+    if args.bench_sources:
+        sources = args.bench_sources + sources
+        toplevel = args.bench
+    elif args.bench and args.bench != args.top:
         bench = args.build / f"{args.bench}.v"
-        bench.write_text(wrapper(args.bench, args.top, netlist_ports(text, args.top), renames, set(args.tie)))
+        bench.write_text(wrapper(args.bench, args.top, ports, renames, set(args.tie)))
         sources.insert(0, bench)
         toplevel = args.bench
 
     for path in (args.tests, ROOT / "dv" / "tb"):
         sys.path.insert(0, str(path))
-    from cocotb_tools.runner import Verilator, get_runner
+    from cocotb_tools.runner import Icarus, Verilator
+
+    timer = shutil.which("time", path="/usr/bin")
+
+    def timed(commands, name):
+        """Each step under /usr/bin/time, for its wall time, CPU time and peak memory."""
+        if not timer or len(commands) != 1:
+            return commands
+        return [[timer, "-v", "-o", str(args.build / f"{name}.time")] + list(commands[0])]
 
     build_args = []
     plusargs = []
@@ -102,7 +152,18 @@ def main():
         build_args += ["-Wno-SPECIFYIGN"]
         plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
     else:
-        runner = get_runner("icarus")
+
+        class TimedIcarus(Icarus):
+            def _build_command(self):
+                return timed(super()._build_command(), "build")
+
+            def _test_command(self):
+                return timed(super()._test_command(), "test")
+
+        runner = TimedIcarus()
+    for name in ("build", "test"):
+        (args.build / f"{name}.time").unlink(missing_ok=True)
+    start = time.monotonic()
     try:
         runner.build(
             sources=sources,
@@ -110,12 +171,16 @@ def main():
             build_dir=args.build,
             build_args=build_args,
             timescale=("1ns", "1ps"),
+            # A netlist copied with its old time stamp must not reuse the last build
+            always=True,
             log_file=args.build / "build.log",
         )
     except Exception as error:
         fail(f"{args.simulator} build failed ({str(error).splitlines()[0] if str(error) else 'no message'}), see {args.build / 'build.log'}")
+    report("build", args.build, start)
     xml = args.build / "results.xml"
     xml.unlink(missing_ok=True)
+    start = time.monotonic()
     runner.test(
         test_module=args.module,
         hdl_toplevel=toplevel,
@@ -125,8 +190,10 @@ def main():
         results_xml=str(xml),
         seed=args.seed,
         plusargs=plusargs,
+        extra_env={"GATESIM_CONTROL": " ".join(watch)},
         log_file=args.build / "test.log",
     )
+    report("test", args.build, start)
     if not xml.is_file():
         fail("no results file")
     cases = list(ET.parse(xml).getroot().iter("testcase"))

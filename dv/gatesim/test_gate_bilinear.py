@@ -3,18 +3,23 @@ import random
 
 import cocotb
 
+from gate_watch import XWatch, control_outputs
 from model.sample import SAMPLE_LOD
 from model.texture import RGBA8, Descriptor, Sampler
 from tmu_env.env import TmuEnv
 from tmu_env.stimulus import warp
 
 WARPS = 3
+# Control outputs of the block, watched for X when no netlist list is given
+CONTROL = ("req_credit", "res_valid", "m_axi_arvalid", "m_axi_rready", "mmu_req_valid", "mmu_rsp_ready", "pready",
+           "pslverr", "irq")
 
 
 @cocotb.test()
 async def test_bilinear_rgba8_misses(dut):
     rng = random.Random(7)
     env = TmuEnv(dut, seed=7)
+    watch = XWatch(dut, control_outputs(CONTROL)).start()
     await env.start()
     desc = env.layout.place_texture(Descriptor(fmt=RGBA8, width=64, height=64, levels=1))
     env.layout.write_descriptor(0, desc)
@@ -34,3 +39,4 @@ async def test_bilinear_rgba8_misses(dut):
     assert env.scoreboard.checked == 8 * WARPS, f"{env.scoreboard.checked} beats checked"
     # Beyond the descriptor and sampler fetches every AR is a texel line fill
     assert len(env.memory.ar_log) > 2, f"{len(env.memory.ar_log)} AR bursts"
+    watch.check_ran()
