@@ -70,7 +70,7 @@ def main():
                         help="files of a bench top written for the unit, used instead of a generated one")
     parser.add_argument("--rename", nargs="*", default=[], help="OLD=NEW port name prefixes")
     parser.add_argument("--tie", nargs="*", default=[], help="netlist inputs held at zero")
-    parser.add_argument("--tests", required=True, type=Path, help="folder of the test module or of the unit bench it wraps")
+    parser.add_argument("--tests", required=True, type=Path, help="folder of the unit bench or test module")
     parser.add_argument("--module", required=True)
     parser.add_argument("--testcase", nargs="*", default=None)
     parser.add_argument("--build", required=True, type=Path)
