@@ -14,6 +14,13 @@ GATESIM_SPECIFY ?= keep
 # 1 replaces every cell instance by the gates of its model before simulation
 GATESIM_INLINE ?= 0
 GATESIM_INPUT = $(if $(filter 1,$(GATESIM_INLINE)),$(GATESIM_BUILD)/inline/$(GATESIM_TOP).v,$(GATESIM_NETLIST))
+# Start state of every flop and RAM word in the cocotb test in Icarus, x or
+# zero; the reset check always starts from X
+GATESIM_START ?= $(or $(GATESIM_START_$(GATESIM_TOP)),x)
+# From X the whole block stops in the descriptor cache's level sums, where
+# synthesis merged the clear at start into the adder and Icarus cannot see
+# the clear through the X of the old sum
+GATESIM_START_abt_tmu = zero
 # Seconds per reset-check step and for the whole cocotb test
 GATESIM_TIMEOUT ?= 14400
 # Address-space limit per reset-check step in GB, none when 0
@@ -59,6 +66,6 @@ gatesim: $(PYTHON)
 	$(if $(GATESIM_TEST_$(GATESIM_TOP)),timeout -k 30 $(GATESIM_TIMEOUT) $(PYTHON) dv/gatesim/run_cocotb.py \
 	  --netlist $(GATESIM_INPUT) --build $(GATESIM_BUILD)/$(GATESIM_SIM)/test --cells $(GATESIM_CELLS) \
 	  --simulator $(GATESIM_SIM) --specify $(GATESIM_SPECIFY) \
-	  $(GATESIM_TEST_$(GATESIM_TOP)) || { status=$$?; \
+	  $(if $(filter icarus,$(GATESIM_SIM)),--start $(GATESIM_START)) $(GATESIM_TEST_$(GATESIM_TOP)) || { status=$$?; \
 	  test $$status -ne 124 || echo "gatesim: test timed out after $(GATESIM_TIMEOUT) s (GATESIM_TIMEOUT)"; \
 	  exit $$status; })

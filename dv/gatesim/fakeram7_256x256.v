@@ -10,6 +10,13 @@ module fakeram7_256x256 (
   reg [255:0] mem[0:255];
   integer word;
 
+`ifdef ABT_GATESIM_ZERO_START
+  initial begin
+    for (word = 0; word <= 255; word = word + 1) mem[word] = {256{1'b0}};
+    rd_out = {256{1'b0}};
+  end
+`endif
+
   // An unknown enable, write or address spoils the read data, and the whole
   // array when a write may have happened
   always @(posedge clk) begin

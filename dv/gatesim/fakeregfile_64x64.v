@@ -13,6 +13,13 @@ module fakeregfile_64x64 (
   reg [63:0] mem[0:63];
   integer word;
 
+`ifdef ABT_GATESIM_ZERO_START
+  initial begin
+    for (word = 0; word <= 63; word = word + 1) mem[word] = {64{1'b0}};
+    rdata_out = {64{1'b0}};
+  end
+`endif
+
   // Same-cycle read and write of one word returns the old word
   always @(posedge rclk) begin
     if (ren_in === 1'b1 && ^raddr_in !== 1'bx) begin

@@ -55,6 +55,16 @@ def strip_specify(cells, out):
     return [out / path.name for path in cells]
 
 
+def zero_start(sources, out):
+    """Copies of the netlist and cell models whose flops start at zero, made at build time by zero_start.py."""
+    command = [sys.executable, str(HERE / "zero_start.py"), "--out", str(out)] + [str(path) for path in sources]
+    run = subprocess.run(command, capture_output=True, text=True)
+    if run.returncode:
+        fail(f"zero_start.py exit {run.returncode}: {run.stderr.strip()}")
+    copies = [out / path.name for path in sources]
+    return copies[0], copies[1:]
+
+
 def limit_memory(gigabytes):
     if not gigabytes:
         return None

@@ -8,7 +8,8 @@ import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from gatesim_common import SIMULATORS, check_models, fail, macro_models, measurement, netlist_ports, strip_specify
+from gatesim_common import (SIMULATORS, check_models, fail, macro_models, measurement, netlist_ports, strip_specify,
+                            zero_start)
 from reset_check import expected_values
 
 HERE = Path(__file__).resolve().parent
@@ -79,6 +80,8 @@ def main():
     parser.add_argument("--simulator", choices=SIMULATORS, default="icarus")
     parser.add_argument("--specify", choices=("keep", "drop"), default="keep", help="cell models' specify blocks")
     parser.add_argument("--opt", default="-O0", help="C++ optimization of the Verilator model")
+    parser.add_argument("--start", choices=("x", "zero"), default="x",
+                        help="Icarus start state of every flop and RAM word")
     args = parser.parse_args()
 
     if not args.netlist.is_file():
@@ -98,7 +101,12 @@ def main():
     args.build.mkdir(parents=True, exist_ok=True)
     if args.specify == "drop":
         args.cells = strip_specify(args.cells, args.build / "cells")
-    sources = [args.netlist] + models + args.cells
+    netlist = args.netlist
+    if args.start == "zero":
+        if args.simulator != "icarus":
+            fail("--start zero is for Icarus; Verilator starts from the values its seed draws")
+        netlist, args.cells = zero_start([args.netlist] + args.cells, args.build / "zero")
+    sources = [netlist] + models + args.cells
     toplevel = args.top
     renames = [tuple(item.split("=", 1)) for item in args.rename]
     ports = netlist_ports(text, args.top)
@@ -161,6 +169,8 @@ def main():
                 return timed(super()._test_command(), "test")
 
         runner = TimedIcarus()
+        if args.start == "zero":
+            build_args = ["-DABT_GATESIM_ZERO_START"]
     for name in ("build", "test"):
         (args.build / f"{name}.time").unlink(missing_ok=True)
     start = time.monotonic()
