@@ -1,7 +1,8 @@
 # Murphi models, run outside CI
 
 MODEL_BUILD := build/model
-MODEL_NAMES := line_protocol tag_pipeline tag_pipeline_refetch tag_pipeline_inval tag_pipeline_wait
+MODEL_NAMES := line_protocol tag_pipeline tag_pipeline_refetch tag_pipeline_inval tag_pipeline_wait \
+  tag_pipeline_held
 MODEL_BINS := $(addprefix $(MODEL_BUILD)/,$(MODEL_NAMES))
 
 .PHONY: model
@@ -50,6 +51,15 @@ $(MODEL_BUILD)/tag_pipeline_wait.c: model/tag_pipeline.m
 	grep -q '^  INVALS: 1;' $(MODEL_BUILD)/tag_pipeline_wait.m
 	grep -q '^  WAITS: 1;' $(MODEL_BUILD)/tag_pipeline_wait.m
 	rumur $(MODEL_BUILD)/tag_pipeline_wait.m --output $@
+
+# Three injected errors per run for the refetch's held close, at 2 sub-passes a run because
+# 3 sub-passes take it well past five minutes
+$(MODEL_BUILD)/tag_pipeline_held.c: model/tag_pipeline.m
+	@mkdir -p $(MODEL_BUILD)
+	sed -e 's/^  NSUB: 5;/  NSUB: 2;/' -e 's/^  ERRS: 1;/  ERRS: 3;/' $< > $(MODEL_BUILD)/tag_pipeline_held.m
+	grep -q '^  NSUB: 2;' $(MODEL_BUILD)/tag_pipeline_held.m
+	grep -q '^  ERRS: 3;' $(MODEL_BUILD)/tag_pipeline_held.m
+	rumur $(MODEL_BUILD)/tag_pipeline_held.m --output $@
 
 $(MODEL_BINS): $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.c
 	cc -O2 -mcx16 -o $@ $< -lpthread

@@ -22,6 +22,8 @@ const
   EARLY_READY: true;          -- DAT reads a line whose READY is in the update register
   FIX_CLEAR_WAITS_UPD: true;  -- the clear point also waits for an empty update register
   FIX_CLEAR_MISS_IDLE: true;  -- the clear point waits for the miss table's idle flag, not line states
+  FIX_HELD_CLOSE: true;       -- the refetch entry is not ready while its own close is held
+  FIX_HOLD_AFTER_PENDING: true;  -- and that only for a close that followed its PENDING
 
 type
   Way: 0..NWAY-1;
@@ -85,10 +87,10 @@ var
   line: array [Way] of Line;
   -- miss table
   fill: array [FillEnt] of record st: FState; way: Way; end;
-  rf: record st: RState; way: Way; lost: boolean; end;
+  rf: record st: RState; way: Way; lost: boolean; pend: boolean; end;   -- pend: took its PENDING
   eng: record st: EState; ent: Ent; end;           -- close engine
   ph: record v: boolean; w: Way; end;              -- held PENDING
-  ch: record v: boolean; w: Way; f: Ent; g: boolean; end;   -- held close, ERROR with the data flag
+  ch: record v: boolean; w: Way; f: Ent; g: boolean; p: boolean; end;   -- held close, ERROR with the data flag
   upd: Update;         -- output register, lands on the line at the end of the next clock
   midle: boolean;      -- registered flag: no fill or refetch entry busy
   -- texel cache invalidate
@@ -167,6 +169,7 @@ begin
   rf.st := R_FREE;
   undefine rf.way;
   rf.lost := false;
+  rf.pend := false;
   eng.st := E_IDLE;
   undefine eng.ent;
   ph.v := false;
@@ -175,6 +178,7 @@ begin
   undefine ch.w;
   undefine ch.f;
   undefine ch.g;
+  undefine ch.p;
   NoUpdate(upd);
   midle := false;
   ninval := INVALS;
@@ -245,6 +249,14 @@ begin
   return FIX_RELEASE_ON_SEND & ch.v & ch.f != NFILL & ch.w = w;
 end;
 
+-- The refetch entry's ready, from registers only. It stays low while the held close
+-- register holds the refetch's own close that followed its PENDING, including the clock
+-- in which that close leaves.
+function RefetchReady(): boolean;
+begin
+  return rf.st = R_FREE & !(FIX_HELD_CLOSE & ch.v & ch.f = NFILL & (ch.p | !FIX_HOLD_AFTER_PENDING));
+end;
+
 -- The victim choice only matters when both ways could be taken
 function TwoVictims(): boolean;
 begin
@@ -279,10 +291,10 @@ procedure Clock(inv: boolean; var ina: Addr; ineoq: boolean; beat: Beat;
 var
   nline: array [Way] of Line;
   nfill: array [FillEnt] of record st: FState; way: Way; end;
-  nrf: record st: RState; way: Way; lost: boolean; end;
+  nrf: record st: RState; way: Way; lost: boolean; pend: boolean; end;
   neng: record st: EState; ent: Ent; end;
   nph: record v: boolean; w: Way; end;
-  nch: record v: boolean; w: Way; f: Ent; g: boolean; end;
+  nch: record v: boolean; w: Way; f: Ent; g: boolean; p: boolean; end;
   nupd: Update;
   nreq: record v: boolean; w: Way; end;
   nwt: record v: boolean; w: Way; mark: boolean; free: boolean; end;
@@ -409,6 +421,7 @@ begin
         nline[l].data.a := line[l].tag;
         nrf.st := R_FREE;
         undefine nrf.way;
+        nrf.pend := false;
       endif;
       nline[l].dbe := false;
     endif;
@@ -429,6 +442,7 @@ begin
       assert !ph.v "refetch PENDING not taken at once";
       pend_taken := true;
       nrf.st := R_DATA0;
+      nrf.pend := true;
       rphase := P_SENT;
     endif;
   elsif rf.st = R_DATA0 & rf.lost & beat != NFILL+1 then
@@ -468,6 +482,7 @@ begin
         nrf.st := R_FREE;
         undefine nrf.way;
         nrf.lost := false;
+        nrf.pend := false;
       else
         nfill[eng.ent].st := F_FREE;
         undefine nfill[eng.ent].way;
@@ -498,7 +513,7 @@ begin
     undefine nph.w;
   elsif ch.v then
     if ch.f = NFILL & ch.g = rgen & phase = P_TAKEN then
-      assert rf.st = R_FREE "refetch closing without PENDING is not free as its ERROR goes out";
+      assert RefetchReady() "refetch closing without PENDING is not ready as its ERROR goes out";
     endif;
     nupd.v := true;
     nupd.w := ch.w;
@@ -510,6 +525,7 @@ begin
     undefine nch.w;
     undefine nch.f;
     undefine nch.g;
+    undefine nch.p;
   endif;
   if pend_taken then
     nph.v := true;
@@ -521,6 +537,7 @@ begin
     if eng.ent = NFILL then
       nch.w := rf.way;
       nch.g := rgen;
+      nch.p := rf.pend;
     else
       nch.w := fill[eng.ent].way;
     endif;
@@ -615,10 +632,11 @@ begin
   endif;
 
   -- refetch request and the head's watch
-  if req.v & rf.st = R_FREE then
+  if req.v & RefetchReady() then
     nrf.st := R_OWNER;
     nrf.way := req.w;
     nrf.lost := false;
+    nrf.pend := false;
     nreq.v := false;
     undefine nreq.w;
     rphase := P_TAKEN;
@@ -648,7 +666,7 @@ begin
       nwt.free := false;
     else
       if upd.v & upd.w = wt.w & upd.st = L_PEND then nwt.mark := true; endif;
-      if rf.st = R_FREE then nwt.free := true; endif;
+      if RefetchReady() then nwt.free := true; endif;
     endif;
   endif;
 
@@ -935,7 +953,7 @@ invariant "PENDING line has an owner"
 
 -- The miss table's second rule for the watch
 invariant "fill update for the watched slot after the refetch entry is free"
-  !(wt.v & rf.st = R_FREE) | !FillUpdateDue(wt.w);
+  !(wt.v & RefetchReady()) | !FillUpdateDue(wt.w);
 
 liveness "the head never waits forever"
   !wt.v & !req.v;
