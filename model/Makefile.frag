@@ -53,7 +53,7 @@ $(MODEL_BUILD)/tag_pipeline_wait.c: model/tag_pipeline.m
 	rumur $(MODEL_BUILD)/tag_pipeline_wait.m --output $@
 
 # Three injected errors per run for the refetch's held close, at 2 sub-passes a run because
-# 3 sub-passes take it well past five minutes
+# 3 sub-passes with the liveness check take it well past five minutes
 $(MODEL_BUILD)/tag_pipeline_held.c: model/tag_pipeline.m
 	@mkdir -p $(MODEL_BUILD)
 	sed -e 's/^  NSUB: 5;/  NSUB: 2;/' -e 's/^  ERRS: 1;/  ERRS: 3;/' $< > $(MODEL_BUILD)/tag_pipeline_held.m

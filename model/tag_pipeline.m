@@ -90,7 +90,8 @@ var
   rf: record st: RState; way: Way; lost: boolean; pend: boolean; end;   -- pend: took its PENDING
   eng: record st: EState; ent: Ent; end;           -- close engine
   ph: record v: boolean; w: Way; end;              -- held PENDING
-  ch: record v: boolean; w: Way; f: Ent; g: boolean; p: boolean; end;   -- held close, ERROR with the data flag
+  -- held close, ERROR with the data flag (p: a refetch close after its PENDING)
+  ch: record v: boolean; w: Way; f: Ent; g: boolean; p: boolean; end;
   upd: Update;         -- output register, lands on the line at the end of the next clock
   midle: boolean;      -- registered flag: no fill or refetch entry busy
   -- texel cache invalidate
@@ -251,7 +252,8 @@ end;
 
 -- The refetch entry's ready, from registers only. It stays low while the held close
 -- register holds the refetch's own close that followed its PENDING, including the clock
--- in which that close leaves.
+-- in which that close leaves. A close without a PENDING must not hold it, because the
+-- watch takes that close only once the entry has been ready.
 function RefetchReady(): boolean;
 begin
   return rf.st = R_FREE & !(FIX_HELD_CLOSE & ch.v & ch.f = NFILL & (ch.p | !FIX_HOLD_AFTER_PENDING));
