@@ -21,7 +21,7 @@ $(MODEL_BUILD)/%.c: model/%.m
 $(MODEL_BUILD)/tag_pipeline.c: model/tag_pipeline.m
 	@mkdir -p $(MODEL_BUILD)
 	sed -e '/^liveness/,$$d' $< > $(MODEL_BUILD)/tag_pipeline.m
-	grep -q '^invariant "fill update for the watched slot' $(MODEL_BUILD)/tag_pipeline.m
+	grep -q '^invariant "PENDING line has an owner"' $(MODEL_BUILD)/tag_pipeline.m
 	! grep -q '^liveness' $(MODEL_BUILD)/tag_pipeline.m
 	rumur $(MODEL_BUILD)/tag_pipeline.m --output $@
 

@@ -23,7 +23,7 @@ const
   FIX_CLEAR_WAITS_UPD: true;  -- the clear point also waits for an empty update register
   FIX_CLEAR_MISS_IDLE: true;  -- the clear point waits for the miss table's idle flag, not line states
   FIX_HELD_CLOSE: true;       -- the refetch entry is not ready while its own close is held
-  FIX_HOLD_AFTER_PENDING: true;  -- and that only for a close that followed its PENDING
+  CLOSE_WAITS_BEAT: true;     -- a held refetch close leaves only in a clock without an R beat
 
 type
   Way: 0..NWAY-1;
@@ -87,11 +87,10 @@ var
   line: array [Way] of Line;
   -- miss table
   fill: array [FillEnt] of record st: FState; way: Way; end;
-  rf: record st: RState; way: Way; lost: boolean; pend: boolean; end;   -- pend: took its PENDING
+  rf: record st: RState; way: Way; lost: boolean; end;
   eng: record st: EState; ent: Ent; end;           -- close engine
   ph: record v: boolean; w: Way; end;              -- held PENDING
-  -- held close, ERROR with the data flag (p: a refetch close after its PENDING)
-  ch: record v: boolean; w: Way; f: Ent; g: boolean; p: boolean; end;
+  ch: record v: boolean; w: Way; f: Ent; g: boolean; end;   -- held close, ERROR with the data flag
   upd: Update;         -- output register, lands on the line at the end of the next clock
   midle: boolean;      -- registered flag: no fill or refetch entry busy
   -- texel cache invalidate
@@ -170,7 +169,6 @@ begin
   rf.st := R_FREE;
   undefine rf.way;
   rf.lost := false;
-  rf.pend := false;
   eng.st := E_IDLE;
   undefine eng.ent;
   ph.v := false;
@@ -179,7 +177,6 @@ begin
   undefine ch.w;
   undefine ch.f;
   undefine ch.g;
-  undefine ch.p;
   NoUpdate(upd);
   midle := false;
   ninval := INVALS;
@@ -250,15 +247,6 @@ begin
   return FIX_RELEASE_ON_SEND & ch.v & ch.f != NFILL & ch.w = w;
 end;
 
--- The refetch entry's ready, from registers only. It stays low while the held close
--- register holds the refetch's own close that followed its PENDING, including the clock
--- in which that close leaves. A close without a PENDING must not hold it, because the
--- watch takes that close only once the entry has been ready.
-function RefetchReady(): boolean;
-begin
-  return rf.st = R_FREE & !(FIX_HELD_CLOSE & ch.v & ch.f = NFILL & (ch.p | !FIX_HOLD_AFTER_PENDING));
-end;
-
 -- The victim choice only matters when both ways could be taken
 function TwoVictims(): boolean;
 begin
@@ -293,14 +281,16 @@ procedure Clock(inv: boolean; var ina: Addr; ineoq: boolean; beat: Beat;
 var
   nline: array [Way] of Line;
   nfill: array [FillEnt] of record st: FState; way: Way; end;
-  nrf: record st: RState; way: Way; lost: boolean; pend: boolean; end;
+  nrf: record st: RState; way: Way; lost: boolean; end;
   neng: record st: EState; ent: Ent; end;
   nph: record v: boolean; w: Way; end;
-  nch: record v: boolean; w: Way; f: Ent; g: boolean; p: boolean; end;
+  nch: record v: boolean; w: Way; f: Ent; g: boolean; end;
   nupd: Update;
   nreq: record v: boolean; w: Way; end;
   nwt: record v: boolean; w: Way; mark: boolean; free: boolean; end;
   burst: boolean;
+  close_free: boolean;
+  ready: boolean;
   bw: Way;
   bst: LState;
   bf: Ent;
@@ -423,7 +413,6 @@ begin
         nline[l].data.a := line[l].tag;
         nrf.st := R_FREE;
         undefine nrf.way;
-        nrf.pend := false;
       endif;
       nline[l].dbe := false;
     endif;
@@ -444,12 +433,18 @@ begin
       assert !ph.v "refetch PENDING not taken at once";
       pend_taken := true;
       nrf.st := R_DATA0;
-      nrf.pend := true;
       rphase := P_SENT;
     endif;
   elsif rf.st = R_DATA0 & rf.lost & beat != NFILL+1 then
     nrf.st := R_CLOSE;
   endif;
+
+  -- A held close leaves, and the engine hands over a close, in a clock without a
+  -- completed burst or a held PENDING. A held refetch close also waits while any R beat
+  -- is in, so that the entry's ready can come from a flop. The ready is low in every
+  -- clock in which the refetch's own close is held and stays.
+  close_free := !burst & !ph.v & !(CLOSE_WAITS_BEAT & ch.v & ch.f = NFILL & beat != 0);
+  ready := rf.st = R_FREE & !(FIX_HELD_CLOSE & ch.v & ch.f = NFILL & !close_free);
 
   -- close engine, the refetch first
   close_taken := false;
@@ -475,7 +470,7 @@ begin
     else
       has_update := fill[eng.ent].st = F_CLOSE;
     endif;
-    done := !has_update | (!burst & !ph.v);
+    done := !has_update | close_free;
     if has_update & done then
       close_taken := true;
     endif;
@@ -484,7 +479,6 @@ begin
         nrf.st := R_FREE;
         undefine nrf.way;
         nrf.lost := false;
-        nrf.pend := false;
       else
         nfill[eng.ent].st := F_FREE;
         undefine nfill[eng.ent].way;
@@ -513,9 +507,9 @@ begin
     nupd.g := rgen;
     nph.v := false;
     undefine nph.w;
-  elsif ch.v then
+  elsif ch.v & close_free then
     if ch.f = NFILL & ch.g = rgen & phase = P_TAKEN then
-      assert RefetchReady() "refetch closing without PENDING is not ready as its ERROR goes out";
+      assert ready "refetch closing without PENDING is not ready as its ERROR goes out";
     endif;
     nupd.v := true;
     nupd.w := ch.w;
@@ -527,7 +521,6 @@ begin
     undefine nch.w;
     undefine nch.f;
     undefine nch.g;
-    undefine nch.p;
   endif;
   if pend_taken then
     nph.v := true;
@@ -539,7 +532,6 @@ begin
     if eng.ent = NFILL then
       nch.w := rf.way;
       nch.g := rgen;
-      nch.p := rf.pend;
     else
       nch.w := fill[eng.ent].way;
     endif;
@@ -633,12 +625,15 @@ begin
     endif;
   endif;
 
+  -- the miss table's second rule for the watch
+  assert !(wt.v & ready) | !FillUpdateDue(wt.w)
+    "fill update for the watched slot after the refetch entry is free";
+
   -- refetch request and the head's watch
-  if req.v & RefetchReady() then
+  if req.v & ready then
     nrf.st := R_OWNER;
     nrf.way := req.w;
     nrf.lost := false;
-    nrf.pend := false;
     nreq.v := false;
     undefine nreq.w;
     rphase := P_TAKEN;
@@ -668,7 +663,7 @@ begin
       nwt.free := false;
     else
       if upd.v & upd.w = wt.w & upd.st = L_PEND then nwt.mark := true; endif;
-      if RefetchReady() then nwt.free := true; endif;
+      if ready then nwt.free := true; endif;
     endif;
   endif;
 
@@ -952,10 +947,6 @@ invariant "idle flag only with no entry busy"
 
 invariant "PENDING line has an owner"
   forall l: Way do line[l].st != L_PEND | !isundefined(line[l].own) endforall;
-
--- The miss table's second rule for the watch
-invariant "fill update for the watched slot after the refetch entry is free"
-  !(wt.v & RefetchReady()) | !FillUpdateDue(wt.w);
 
 liveness "the head never waits forever"
   !wt.v & !req.v;
