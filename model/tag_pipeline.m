@@ -22,6 +22,8 @@ const
   EARLY_READY: true;          -- DAT reads a line whose READY is in the update register
   FIX_CLEAR_WAITS_UPD: true;  -- the clear point also waits for an empty update register
   FIX_CLEAR_MISS_IDLE: true;  -- the clear point waits for the miss table's idle flag, not line states
+  FIX_HELD_CLOSE: true;       -- the refetch entry is not ready while its own close is held
+  CLOSE_WAITS_BEAT: true;     -- a held refetch close leaves only in a clock without an R beat
 
 type
   Way: 0..NWAY-1;
@@ -287,6 +289,8 @@ var
   nreq: record v: boolean; w: Way; end;
   nwt: record v: boolean; w: Way; mark: boolean; free: boolean; end;
   burst: boolean;
+  close_free: boolean;
+  ready: boolean;
   bw: Way;
   bst: LState;
   bf: Ent;
@@ -435,6 +439,13 @@ begin
     nrf.st := R_CLOSE;
   endif;
 
+  -- A held close leaves, and the engine hands over a close, in a clock without a
+  -- completed burst or a held PENDING. A held refetch close also waits while any R beat
+  -- is in, so that the entry's ready can come from a flop. The ready is low in every
+  -- clock in which the refetch's own close is held and stays.
+  close_free := !burst & !ph.v & !(CLOSE_WAITS_BEAT & ch.v & ch.f = NFILL & beat != 0);
+  ready := rf.st = R_FREE & !(FIX_HELD_CLOSE & ch.v & ch.f = NFILL & !close_free);
+
   -- close engine, the refetch first
   close_taken := false;
   if eng.st = E_IDLE then
@@ -459,7 +470,7 @@ begin
     else
       has_update := fill[eng.ent].st = F_CLOSE;
     endif;
-    done := !has_update | (!burst & !ph.v);
+    done := !has_update | close_free;
     if has_update & done then
       close_taken := true;
     endif;
@@ -496,9 +507,9 @@ begin
     nupd.g := rgen;
     nph.v := false;
     undefine nph.w;
-  elsif ch.v then
+  elsif ch.v & close_free then
     if ch.f = NFILL & ch.g = rgen & phase = P_TAKEN then
-      assert rf.st = R_FREE "refetch closing without PENDING is not free as its ERROR goes out";
+      assert ready "refetch closing without PENDING is not ready as its ERROR goes out";
     endif;
     nupd.v := true;
     nupd.w := ch.w;
@@ -614,8 +625,12 @@ begin
     endif;
   endif;
 
+  -- the miss table's second rule for the watch
+  assert !(wt.v & ready) | !FillUpdateDue(wt.w)
+    "fill update for the watched slot after the refetch entry is free";
+
   -- refetch request and the head's watch
-  if req.v & rf.st = R_FREE then
+  if req.v & ready then
     nrf.st := R_OWNER;
     nrf.way := req.w;
     nrf.lost := false;
@@ -648,7 +663,7 @@ begin
       nwt.free := false;
     else
       if upd.v & upd.w = wt.w & upd.st = L_PEND then nwt.mark := true; endif;
-      if rf.st = R_FREE then nwt.free := true; endif;
+      if ready then nwt.free := true; endif;
     endif;
   endif;
 
@@ -932,10 +947,6 @@ invariant "idle flag only with no entry busy"
 
 invariant "PENDING line has an owner"
   forall l: Way do line[l].st != L_PEND | !isundefined(line[l].own) endforall;
-
--- The miss table's second rule for the watch
-invariant "fill update for the watched slot after the refetch entry is free"
-  !(wt.v & rf.st = R_FREE) | !FillUpdateDue(wt.w);
 
 liveness "the head never waits forever"
   !wt.v & !req.v;
