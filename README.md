@@ -59,7 +59,7 @@ NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`)
 |---|---|
 | `make lint` | Verible format check, then Verilator `-Wall` and slang on the design, with and without the checkers |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every unit bench and top-level test, then one line `N passed, N failed` |
+| `make test` | every unit bench and top-level test, one PASS or FAIL line per case, then the count of unexpected failures and the line `N passed, N failed` |
 | `make coverage` | the same suite built with line coverage, then the line, branch and cover point report; ends with the test count |
 | `make formal` | the SymbiYosys proofs of `formal/`, each also present as SVA in a bound checker |
 | `make mutants` | applies the deliberate test bugs of `dv/mutants/mutants.md` to copies and runs their tests |
@@ -67,12 +67,12 @@ NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`)
 | `make model` | the Murphi models (needs the Debian package `rumur`, not run in CI) |
 | `make synth` | ASAP7 synthesis and timing before placement of the block or one unit (`SYNTH_TOP=abt_filter`), not run in CI |
 | `make pnr` | the OpenROAD flow from synthesis to the final report for one top (`LAYOUT_TOP=abt_ret`), timed at WC and BC and checked by `syn/pnr_report.py`, not run in CI |
-| `make gatesim` | a synthesized or routed netlist in Icarus from unknown values: the reset check, and cocotb tests on gates, not run in CI |
+| `make gatesim` | a synthesized or routed netlist in Icarus with the ASAP7 cell models: the reset check from unknown values, and cocotb tests on gates, not run in CI |
 
 `.ci/run` installs ccache and the Python packages into `build/venv` and runs
 lint, elab, formal, every mutant row, and then the test suite through `make
-coverage`, whose last line is the test count. Each stage runs one job per
-core. The test runner starts the unit benches and the top-level simulations
+coverage`, whose last line is the test count. The proofs, the mutant rows
+and the tests run one job per core. The test runner starts the unit benches and the top-level simulations
 from one pool, longest first, and runs its longest modules as one simulation
 per test. Verilator's C++ goes through ccache with the cache in
 `build/ccache`, so a mutant copy recompiles only the files that its changed
@@ -95,9 +95,10 @@ could not be used as the responder.
 
 ## Measured results
 
-All figures come from `make test` (or the same tests under `make coverage`),
-which prints them as `METRIC` lines; the test that prints each one is named
-beside it. Targets are the customer's.
+All figures come from `make test` (or the same tests under `make coverage`).
+The test named beside each figure writes it as a `METRIC` line into its own
+log under `build/sim/top/`, and the miss latency of the unit bench is a log
+message of `unit:miss`. Targets are the customer's.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -129,7 +130,7 @@ Coverage and proofs:
 | RTL branch coverage over the whole suite, checkers excluded | 90% | 96.27% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
-| Murphi models, each within five minutes | pass | all five runs pass: line protocol 1,221,828 states in 15 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 154 s; two errors with the refetch's lost request word, 448,731 states in 77 s; a texel cache invalidate, 688,210 states in 90 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 70 s. With three errors (not a `make model` run) the model finds the held-close case of the known issues | make model |
+| Murphi models, each within five minutes | pass | all six runs pass: line protocol 1,221,828 states in 11 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 122 s; two errors with the refetch's lost request word, 447,883 states in 89 s; a texel cache invalidate, 688,210 states in 104 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 75 s; three errors with the refetch entry's ready held while its own close waits (the held-close case), 2 sub-passes, 112,028 states in 24 s. The machine's load average was between 3 and 10 | make model |
 | Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29) | make mutants |
 
 The mutant table holds 38 rows. The lines of M01, M07, M10, M14, M17 and M20
@@ -375,17 +376,17 @@ yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them. One test is listed there now, as the
 first line below.
 
-- `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` fails. It is the tag pipeline model's counterexample with three errors (`model/README.rst`): a line's state parity flips while its fill is out, its refetch marks it PENDING, the refetch's own request word then becomes uncorrectable, and its ERROR with the data flag waits in the miss table's held close register behind other fills' closes. The line's state flips again, and the second refetch of the line is taken and sends its PENDING ahead of the held ERROR, because PENDING goes first. The data store then ends the second refetch's watch on the first one's late ERROR, returns DATA_ERROR for the quad and releases the line while the second refetch is still in flight, and that refetch's READY lands on a slot the miss table no longer owns (checker `a_update_owned` stops the simulation). By reasoning and not in a run, the slot could also be handed to a new fill first, and the refetch would then overwrite that fill's data. The fix is to hold the refetch entry's ready low while its own close waits in the held register. It is not in this release's RTL, because the whole-block timing is recorded on the RTL before it. The modeler also reads a second route from the RTL (two state flips and a translation fault on a refetch that must translate again), which has no test.
+- A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
 - `make gatesim`'s whole-block test (`test_gate_bilinear`) fails on the netlist of the final RTL: after the descriptor and sampler fetches return, no further AR, translation request or result comes within 5,000 cycles (see Gate-level simulation). X starts at the addressing unit's ready, which follows its unreset input data while no quad is valid, and at the descriptor cache's output valid in the cycle after it takes its first quad, which reads some control state that was never written or reset. The reset check from X passes on the same netlist. Neither source is fixed or traced to its flop yet.
 - Layouts exist for twenty-one tops (see Layout), and nine more are ready and not yet run. The data store's read and check stages (`abt_data_check`) failed hold repair after clock tree synthesis in their first attempt, at the 100% buffer cap of `syn/pnr_cts_repair.tcl` with -124 ps left on paths from input ports, and no second attempt has been made. The whole footprint FIFO (`abt_fpfifo`, 52 macros) is listed as a miss after two attempts. The first failed detailed placement (DPL-0036). The second, with 4 um macro halos at 25% utilization, placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory: the first try was stopped by the kernel at 15 GB while a gate-level build ran beside it, and the second, alone, was stopped at 23.9 GB at half of its first pass with 3,121 violations open. No timing after routing exists for it. `abt_tag` has no layout top, and `abt_data` has one only for its head check so far.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
 - Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 7,647 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
-- The Murphi tag pipeline model runs 5 sub-passes with one error, 3 sub-passes with two errors (the refetch run), 4 with a texel cache invalidate and 3 in the run where a sub-pass waits while its PENDING line's state flips, to stay within five minutes. Its first run checks deadlock but not that the head never waits forever, which would take it near five minutes. It leaves out the refetch's translation and its faults, the fault manager stalling bus-error records, fills' first beats, the order of the bus close queue and the data store's read stage ahead of its check stage (`model/README.rst`). With three errors it finds the held-close case above, which `make model` does not run.
+- The Murphi tag pipeline model runs 5 sub-passes with one error, 3 sub-passes with two errors (the refetch run), 4 with a texel cache invalidate, 3 in the run where a sub-pass waits while its PENDING line's state flips, and 2 with three errors (the held-close run), to stay within five minutes. With three errors and 3 sub-passes it also passes, in 189 s without the liveness check and 597 s with it, which is too long for `make model`. Its first run checks deadlock but not that the head never waits forever. It leaves out the refetch's translation and its faults, the fault manager stalling bus-error records, fills' beats before the last, the order of the bus close queue and the data store's read stage ahead of its check stage (`model/README.rst`). Because it has no fill beats before the last, a held refetch close can wait in any clock of the model, which covers more orders than the RTL's wait for a clock without an R beat.
 - A line whose walk faulted and whose tag parity then goes bad goes to the refetch entry, which closes it with the data flag, so its quads return DATA_ERROR and the case counts REFETCH (as the specification now says). Only a double-bit error or a bad state leads to a refetch that fetches.
 - Both SECDED copies of a fill entry's slot failing at once is outside the specification's fault model. So is a refetch entry whose request word and its second copy of the slot are both uncorrectable at once: the entry then knows no slot to close, sends no update, and the data store's head waits for it forever.
 - A quad whose descriptor prefetch failed pays one more full fetch latency at its own lookup, because a failed prefetch fills nothing.
 - The injection tests find lines, FIFO entries, miss entries, TLB entries, counters and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR. cocotb keeps only the last write to a handle in a time step, so every injection helper composes the flips of one handle in one time step before it writes.
-- The split-pass window tests (`top:test_update_window:test_split_pass_invalidate` and `test_split_pass_own_clear`) accept either order of the two sub-passes, as the specification allows, and in all 54 of their cases this RTL looked up the line's own sub-pass first. `test_split_pass_locked_first` reaches the other order by putting the new line of the locked set on lanes 0 and 1, and checks from the ports that it was taken. That stimulus depends on this RTL looking up the lanes-0-and-1 line first, which the specification does not require, so a design that changes the order would fail the test with a message naming the order.
+- The split-pass window tests (`top:test_update_window:test_split_pass_invalidate/kind=...` and `test_split_pass_own_clear/kind=...`) accept either order of the two sub-passes, as the specification allows, and in all 54 of their cases this RTL looked up the line's own sub-pass first. `test_split_pass_locked_first` reaches the other order by putting the new line of the locked set on lanes 0 and 1, and checks from the ports that it was taken. That stimulus depends on this RTL looking up the lanes-0-and-1 line first, which the specification does not require, so a design that changes the order would fail the test with a message naming the order.
 - The descriptor prefetch drops a hint equal to the last one it queued, even when that one has left the queue, which costs a prefetch but never a wrong result.
 - The mutant draw treats `rewind` as data rather than control, may draw a line inside a reset branch, and draws only from `rtl/units`.
