@@ -173,7 +173,7 @@ the last act of a test is counted.
    * - ``test_clear_point``
      - ``invalidate``, ``inject`` (data-store and state errors),
        ``resource/locked_set``, ``resource/fills_128``
-   * - ``test_refetch_timing``, ``test_refetch_xlate``
+   * - ``test_refetch_timing``, ``test_refetch_xlate``, ``test_refetch_beats``
      - ``inject`` (data-store, state and miss entry errors, walk faults),
        ``counter``, ``resource/fills_128``
    * - ``test_cover``
@@ -679,6 +679,24 @@ error handling table.
        three walks of A's page and one refetch AR to A's PA after R2's walk,
        and a later quad on A must return the model's data. A parked quad
        fails the round and is replayed. It runs in about 20 s.
+   * - ``top:test_refetch_beats:test_late_beats_after_lost_word_close``
+     - A refetch R1 whose request word is lost while its R beats are still
+       to come, and a second refetch R2 on another line behind it. Each
+       round sends one warp with a quad on a resident line A and then one on
+       a resident line B, both with a double-bit error in every word. The L2
+       model holds R1's two beats one by one, and two bits of the refetch
+       entry's word are flipped in the cycle of R1's AR or in the cycle
+       after R1's first beat, so R1 closes A with ERROR and the data flag.
+       B's detection then asks for R2. R1's beats are let go, with ARID 0x80
+       and A's data, at set offsets from R1's AR and from B's detection (or
+       300 cycles after R1's AR if B is not detected by then), the last one
+       from 0 to 151 cycles after that anchor. R2's AR must come after R1's
+       last beat, A's quad must return DATA_ERROR with a FAULT_DATA record
+       naming A, B's quad the model's data, with DATA_DBE 2, REFETCH 2 and
+       META_ERROR 1. The log shows per round whether R1's ERROR and B's
+       detection came before R1's last beat, which is the case in question.
+       That order is not required, because the specification leaves the
+       time of R1's close open. It runs in about 25 s.
 
 A round that hangs fails the test by the watchdog, and the rounds after it
 do not run. Each round clears the texel cache at its end, so that a line left
@@ -985,7 +1003,7 @@ The runner adds lines of its own when a job fails as a whole:
 ``unit:<bench>:results`` when a bench's make fails or leaves no results, and
 ``top:<module>.<test>`` when the simulation of one case of a module that runs
 one simulation per case stops early or does not run. ``make gatesim`` prints its cases as
-``gate:<module>:<test>``. The suite holds 331 cases, 172 at the top level and
+``gate:<module>:<test>``. The suite holds 332 cases, 173 at the top level and
 159 in the unit benches. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist and seven cases of the micro-TLB bench on that unit's netlist.
@@ -1398,6 +1416,9 @@ document, the index names that section.
    * - ``top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close``
      - See Refetch timing and two faults in one refetch
      - Data store errors, MMU port, DR-29
+   * - ``top:test_refetch_beats:test_late_beats_after_lost_word_close``
+     - See Refetch timing and two faults in one refetch
+     - Data store errors, Reference counts and miss entries, Memory port
    * - ``top:test_reset:test_reset_mid_traffic``
      - Reset with fills and walks outstanding, then traffic from the reset
        state
