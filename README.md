@@ -242,6 +242,9 @@ falling back to global-route estimates.
 | abt_miss_update | sub-module of abt_miss (line state updates), 20 um die | 412 | 53.5 | +1,242.2 | +9.7 | +1,423.9 | +12.3 | 0 |
 | abt_data_head | sub-module of abt_data (head check and bank issue, no flops), 60 um die set by its pins | 2,011 | 193.4 | +779.1 | +46.6 | +1,207.8 | +43.1 | 0 |
 | abt_miss_close | sub-module of abt_miss (entry close), through its flat shell | 8,618 | 1,146.6 | +724.6 | +58.7 | +1,251.4 | +26.5 | 0 |
+| abt_cube_recip | reciprocal of one of the 4 face units of abt_cube | 15,771 | 1,963.3 | +628.3 | +51.0 | +1,559.6 | +24.1 | 0 |
+| abt_filter_round | one of the 16 lane and channel ends of abt_filter | 4,416 | 506.6 | +632.9 | +18.5 | +1,582.7 | +15.3 | 0 |
+| abt_cube_layer | array layer select of one of the 4 lanes of abt_cube, no flops, 20 um die | 472 | 48.3 | +492.0 | +141.2 | +1,073.1 | +89.0 | 0 |
 
 Each row is `make pnr LAYOUT_TOP=<top>`, every net routed. Cells count the
 clock tree and the hold buffers but no fillers, taps or decaps. The
