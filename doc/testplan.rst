@@ -1003,10 +1003,11 @@ The runner adds lines of its own when a job fails as a whole:
 ``unit:<bench>:results`` when a bench's make fails or leaves no results, and
 ``top:<module>.<test>`` when the simulation of one case of a module that runs
 one simulation per case stops early or does not run. ``make gatesim`` prints its cases as
-``gate:<module>:<test>``. The suite holds 332 cases, 173 at the top level and
-159 in the unit benches. ``make gatesim`` runs
+``gate:<module>:<test>``. The suite holds 339 cases, 178 at the top level and
+161 in the unit benches. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
-netlist and seven cases of the micro-TLB bench on that unit's netlist.
+netlist, and on the netlists of three units seven cases of the micro-TLB
+bench, five of the descriptor cache's and six of the addressing unit's.
 
 The index gives every case, what it checks and the section of the interface
 specification or the design review row (DR-n) that it covers. A case marked
