@@ -2166,3 +2166,18 @@ document, the index names that section.
      - Three warps of RGBA8 bilinear on a cold cache against the model, on the
        whole-block netlist
      - Shader request port, Result port
+   * - ``gate:test_gate_utlb:<case>`` (seven cases of ``test_utlb``)
+     - The micro-TLB bench against its MMU model on the unit's netlist, with
+       the X watch
+     - MMU port
+   * - ``gate:test_gate_dsc:hits_and_fills``, ``invalidate``,
+       ``overlapped_fetches``, ``hits_and_fills_idle_x``, ``invalidate_idle_x``
+     - The descriptor cache bench on the unit's netlist. The ``_idle_x`` cases
+       drive X on every data input while its valid is low, as the block does
+     - Memory port, Descriptor, Sampler
+   * - ``gate:test_gate_addr:test_null_quads``, ``test_anisotropic_trilinear``,
+       ``test_split``, ``test_throughput``, ``test_null_quads_idle_x``,
+       ``test_split_idle_x``
+     - The addressing unit bench against its model on the unit's netlist, the
+       ``_idle_x`` cases with X on the quad input while no quad is valid
+     - Probes and passes, Levels, layers and tiles
