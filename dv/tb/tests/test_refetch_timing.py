@@ -300,6 +300,19 @@ def round_quad(desc, number):
     return texel_quad(desc, 8 * (number % 8) + 3, 4 * (number // 8) + 1)
 
 
+async def read_again(env, quad, number, found):
+    """A later quad on the line must return the model's data."""
+    again = warp(32 + number % 16, [quad])
+    env.send_warp(again)
+    await env.wait_done(20000)
+    if statuses(again)[0] != OK:
+        found.append(f"a later quad on A returned {statuses(again)[0]}, expected the model's data")
+    try:
+        env.check()
+    except AssertionError as error:
+        found.append(f"later quad: {str(error).splitlines()[0]}")
+
+
 def refetch_list(watch):
     return [(cycle, hex(addr)) for cycle, addr in watch.refetch_ars]
 
@@ -820,15 +833,7 @@ async def test_second_refetch_ahead_of_held_close(dut):
         # A read again after a second refetch
         if refetches == 2:
             allowed.clear()
-            again = warp(32 + number % 16, [a_quad])
-            env.send_warp(again)
-            await env.wait_done(20000)
-            if statuses(again)[0] != OK:
-                found.append(f"a later quad on A returned {statuses(again)[0]}, expected the model's data")
-            try:
-                env.check()
-            except AssertionError as error:
-                found.append(f"later quad: {str(error).splitlines()[0]}")
+            await read_again(env, a_quad, number, found)
         for problem in found:
             dut._log.error(f"{note}: {problem}")
         problems += await end_round(env, note, found)

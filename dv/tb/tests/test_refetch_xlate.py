@@ -11,6 +11,7 @@ from test_refetch_timing import (
     INV_TLB,
     PortWatch,
     flip_until_counted,
+    read_again,
     refetch_list,
     round_quad,
     statuses,
@@ -296,15 +297,7 @@ async def test_second_refetch_ahead_of_held_xlate_close(dut):
             found.append(f"walks of A's page in cycles {a_walks}, expected the fill's, R1's and R2's")
 
         # A read again
-        again = warp(32 + number % 16, [a_quad])
-        env.send_warp(again)
-        await env.wait_done(20000)
-        if statuses(again)[0] != OK:
-            found.append(f"a later quad on A returned {statuses(again)[0]}, expected the model's data")
-        try:
-            env.check()
-        except AssertionError as error:
-            found.append(f"later quad: {str(error).splitlines()[0]}")
+        await read_again(env, a_quad, number, found)
         for problem in found:
             dut._log.error(f"{note}: {problem}")
         problems += [f"{note}: {problem}" for problem in found]

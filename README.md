@@ -80,11 +80,10 @@ line reaches, and a mutant row first runs the case that killed it in the
 table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
-pinned to six of the machine's eight cores (`taskset -c 0-5`) with the
-whole-block synthesis running on the other two, the whole of `.ci/run` took
-19 minutes (1,114 s wall, 79 CPU-minutes of user and system time). Before the
-last changes of this release, pinned to two cores (`taskset -c 0,1`), it took
-38 minutes.
+pinned to four of the machine's eight cores (`taskset -c 0-3`) with the
+whole-block synthesis running on the other four, the whole of `.ci/run` took
+26 minutes (1,556 s wall). Pinned to two cores (`taskset -c 0,1`) on an
+earlier version it took 38 minutes.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
 
@@ -126,8 +125,8 @@ Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 97.49% | make coverage |
-| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.27% | make coverage |
+| RTL line coverage over the whole suite, checkers excluded | 90% | 97.50% | make coverage |
+| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.31% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
 | Murphi models, each within five minutes | pass | all six runs pass: line protocol 1,221,828 states in 11 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 122 s; two errors with the refetch's lost request word, 447,883 states in 89 s; a texel cache invalidate, 688,210 states in 104 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 75 s; three errors with the refetch entry's ready held while its own close waits (the held-close case), 2 sub-passes, 112,028 states in 24 s. The machine's load average was between 3 and 10 | make model |
