@@ -622,6 +622,18 @@ async def refetch_waits_for_fill(dut):
     bench.check()
 
 
+
+async def start_fills(dut, bench, lines):
+    """Allocates the lines and waits until each fill has sent its first beat."""
+    for slot, line_va in lines:
+        bench.allocate(slot, line_va)
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        started = [b for b in bench.bursts if b["id"] < ARID_REFETCH and b["sent"] == 1]
+        if len(started) == len(lines):
+            break
+    assert len(started) == len(lines), f"{len(started)} fills sent their first beat"
+
 @cocotb.test()
 async def refetch_under_updates(dut):
     """A refetch taken while bursts complete on every cycle sends its AR as a quiet one does.
@@ -658,14 +670,7 @@ async def refetch_under_updates(dut):
         return lasts[0] if lasts else due[0]
 
     bench.slave_pick = pick
-    for slot, line_va in lines[2:]:
-        bench.allocate(slot, line_va)
-    for _ in range(2000):
-        await RisingEdge(dut.clk)
-        started = [b for b in bench.bursts if b["id"] < ARID_REFETCH and b["sent"] == 1]
-        if len(started) == 100:
-            break
-    assert len(started) == 100, f"{len(started)} fills sent their first beat"
+    await start_fills(dut, bench, lines[2:])
 
     # Last beats on consecutive cycles, and the refetch taken during the run
     phase["last"] = True
@@ -1031,14 +1036,7 @@ async def held_close_case(dut, seed, translate):
         return (refetches + lasts + due)[0]
 
     bench.slave_pick = pick
-    for slot, line_va in lines[1:]:
-        bench.allocate(slot, line_va)
-    for _ in range(2000):
-        await RisingEdge(dut.clk)
-        started = [b for b in bench.bursts if b["id"] < ARID_REFETCH and b["sent"] == 1]
-        if len(started) == 100:
-            break
-    assert len(started) == 100, f"{len(started)} fills sent their first beat"
+    await start_fills(dut, bench, lines[1:])
     phase["name"] = "quiet"
 
     # Cycles in which the second request waits on a free entry whose close is still held
