@@ -346,7 +346,7 @@ gatesim GATESIM_TOP=<unit>`), and the unit benches of the micro-TLB, the
 descriptor cache and the addressing unit run on their netlists (`make gatesim
 GATESIM_TOP=abt_utlb`, `abt_dsc`, `abt_addr`), the last two also with X on
 every data input while its valid is low. On the final RTL's netlists the
-miss table's and the data store's reset checks pass, and the addressing unit
+miss table's, the data store's and decode's reset checks pass, and the addressing unit
 passes its reset check and five of its six cases. Its idle-X split case fails
 (see Known issues). The descriptor cache's cases ran on its netlist of the
 RTL before the last changes, which left that unit as it was, and passed.
