@@ -245,6 +245,7 @@ falling back to global-route estimates.
 | abt_cube_layer | array layer select of one of the 4 lanes of abt_cube, no flops, 20 um die | 472 | 48.3 | +492.0 | +141.2 | +1,073.1 | +89.0 | 0 |
 | abt_addr_seq | pass sequencer of abt_addr, 90 um die set by its pins | 19,458 | 1,957.0 | +1,007.0 | +80.8 | +1,307.5 | +24.8 | 0 |
 | abt_filter_sum | one of the 16 lane and channel sums of abt_filter | 11,855 | 1,431.1 | +778.3 | +54.4 | +1,636.9 | +17.0 | 0 |
+| abt_dsc_meta | tags of abt_dsc, reduced to 16 of its 64 entries (ENTRIES 16) | 13,058 | 1,788.2 | +401.0 | +65.3 | +1,034.4 | +28.7 | 0 |
 
 Each row is `make pnr LAYOUT_TOP=<top>`, every net routed. Cells count the
 clock tree and the hold buffers but no fillers, taps or decaps. The
@@ -262,10 +263,11 @@ them. Their corner script timed on the routed SPEF whenever `6_final.spef`
 existed and fell back to global-route estimates only without it, and no row
 has been re-read to confirm its source.
 
-Ten more tops went through `make pnr` on the final RTL. The line state
+Eleven more tops went through `make pnr` on the final RTL. The line state
 updates and the entry close of the miss table, the data store's head check,
-the cube's reciprocal and layer select, the addressing unit's pass sequencer
-and the filter's lane end and lane sum routed clean (rows above). `abt_data_head` and
+the cube's reciprocal and layer select, the addressing unit's pass sequencer,
+the filter's lane end and lane sum, and the descriptor cache's tags at a
+reduced size routed clean (rows above). `abt_data_head` and
 `abt_cube_layer` have no flops and are timed from their inputs to their
 outputs. The line state updates (`abt_miss_update`) were laid out again with
 the refetch close wait of the final RTL. The whole
@@ -282,8 +284,8 @@ top alone (`syn/config.mk`), because the repair was still gaining about 11.7
 ps per buffer when it stopped.
 
 The tops still to run are listed in `syn/README.rst` in run order with
-estimated sizes: the descriptor cache's tags at 16 of 64 entries and fetch
-slots at 8 of 16 per cache, the second attempt at the data store's read and
+estimated sizes: the descriptor cache's fetch slots at 8 of 16 per cache,
+the second attempt at the data store's read and
 check stages, the front end's request RAM and the data store's data banks. The decode texel unit meets the slow corner by
 only 56.8 ps after routing, the thinnest margin of any layout.
 
@@ -295,7 +297,7 @@ synth SYNTH_TOP=<unit>`.
 | `abt_fpfifo` | a miss after two attempts: detailed placement failed in the first, and detailed routing outgrew the machine's memory in the second |
 | `abt_data_check` | its first attempt failed hold repair after clock tree synthesis; the second, with a 200% cap, has not run for lack of time |
 | `abt_data_store`, `abt_fe_reqram` | ready, not yet laid out for lack of time; each needs the machine alone, and both may outgrow its memory in detailed routing as `abt_fpfifo` did |
-| `abt_dsc_meta`, `abt_dsc_fetch` | ready at a reduced size (16 of 64 entries, 8 of 16 fetch slots), not yet laid out for lack of time |
+| `abt_dsc_fetch` | ready at a reduced size (8 of 16 fetch slots per cache), not yet laid out for lack of time |
 | `abt_tag_bank` | about 37,000 cells with no size parameter, because the sets and ways are package constants; it could run alone and has not |
 | `abt_addr_split` | about 26,000 cells with no size parameter; it could run alone and has not |
 | `abt_data_pass` | about 60,000 cells with no size parameter, too large for one run here |
@@ -372,7 +374,7 @@ What was run on the final RTL:
 | Deliberate test bugs | `make mutants` | 28 killed, 2 waived as equivalent |
 | Murphi models | `make model` | six runs pass |
 | Synthesis and timing at WC before placement | `make synth SYNTH_HIERARCHICAL=1` | whole block +454.7 ps, no failing endpoint; every unit positive |
-| Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | 26 tops routed with every net, no DRC violation and positive setup and hold slack at both corners, seven of them on earlier RTL of this release (see Layout); `abt_fpfifo` a miss after two attempts; `abt_data_check` failed its first attempt; five tops not yet run |
+| Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | 27 tops routed with every net, no DRC violation and positive setup and hold slack at both corners, seven of them on earlier RTL of this release (see Layout); `abt_fpfifo` a miss after two attempts; `abt_data_check` failed its first attempt; four tops not yet run |
 | Gate-level simulation | `make gatesim GATESIM_INLINE=1` | the whole block's reset check from X and its bilinear test from a zero start pass; every unit's reset check passes; one of the addressing unit's six cases on gates fails (Known issues) |
 
 ## Known issues
@@ -383,7 +385,7 @@ so CI runs them without failing on them. No test is listed there now.
 
 - A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
 - The whole block's gate-level test starts every flop and RAM word at zero, because from X it stops on an X that synthesis hid in the descriptor cache's level sum and that four-valued simulation cannot resolve (see Gate-level simulation). The reset check starts from X. Only one whole-block test runs on gates (three warps, 24 results), and no routed netlist of the block exists.
-- Layouts exist for twenty-six tops (see Layout), and five more are not yet run: the descriptor cache's tags and fetch slots at reduced size, the second attempt at the data store's read and check stages (`abt_data_check`, whose first attempt failed hold repair after clock tree synthesis at the 100% buffer cap with -124 ps left on paths from input ports, and which now has a 200% cap of its own), the front end's request RAM and the data store's data banks. The last two each need the machine alone, and both may outgrow its memory in detailed routing as the footprint FIFO did. The whole footprint FIFO (`abt_fpfifo`, 52 macros) is listed as a miss after two attempts. The first failed detailed placement (DPL-0036). The second, with 4 um macro halos at 25% utilization, placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory: the first try was stopped by the kernel at 15 GB while a gate-level build ran beside it, and the second, alone, was stopped at 23.9 GB at half of its first pass with 3,121 violations open. No timing after routing exists for it, and no setting was found that clearly lowers the router's memory. `abt_tag` has no layout top, and `abt_data` has one only for its head check so far.
+- Layouts exist for twenty-seven tops (see Layout), and four more are not yet run: the descriptor cache's fetch slots at reduced size, the second attempt at the data store's read and check stages (`abt_data_check`, whose first attempt failed hold repair after clock tree synthesis at the 100% buffer cap with -124 ps left on paths from input ports, and which now has a 200% cap of its own), the front end's request RAM and the data store's data banks. The last two each need the machine alone, and both may outgrow its memory in detailed routing as the footprint FIFO did. The whole footprint FIFO (`abt_fpfifo`, 52 macros) is listed as a miss after two attempts. The first failed detailed placement (DPL-0036). The second, with 4 um macro halos at 25% utilization, placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory: the first try was stopped by the kernel at 15 GB while a gate-level build ran beside it, and the second, alone, was stopped at 23.9 GB at half of its first pass with 3,121 violations open. No timing after routing exists for it, and no setting was found that clearly lowers the router's memory. `abt_tag` has no layout top, and `abt_data` has one only for its head check so far.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
 - Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 7,647 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
