@@ -297,7 +297,7 @@ synth SYNTH_TOP=<unit>`.
 | `abt_fpfifo` | a miss after two attempts: detailed placement failed in the first, and detailed routing outgrew the machine's memory in the second |
 | `abt_data_check` | its first attempt failed hold repair after clock tree synthesis; the second, with a 200% cap, has not run for lack of time |
 | `abt_data_store`, `abt_fe_reqram` | ready, not yet laid out for lack of time; each needs the machine alone, and both may outgrow its memory in detailed routing as `abt_fpfifo` did |
-| `abt_dsc_fetch` | ready at a reduced size (8 of 16 fetch slots per cache), not yet laid out for lack of time |
+| `abt_dsc_fetch` | ready at a reduced size (8 of 16 fetch slots per cache); a run was started beside the tags and stopped unfinished in detailed routing for lack of time, so it has no result and counts as not run |
 | `abt_tag_bank` | about 37,000 cells with no size parameter, because the sets and ways are package constants; it could run alone and has not |
 | `abt_addr_split` | about 26,000 cells with no size parameter; it could run alone and has not |
 | `abt_data_pass` | about 60,000 cells with no size parameter, too large for one run here |
