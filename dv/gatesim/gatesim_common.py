@@ -46,22 +46,23 @@ def check_models(text, sources):
         fail(f"no model for cell {shown}")
 
 
-def strip_specify(cells, out):
-    """The platform's cell models without specify blocks, made at build time by strip_specify.py."""
-    command = [sys.executable, str(HERE / "strip_specify.py"), "--out", str(out)] + [str(path) for path in cells]
+def filtered_copies(script, sources, out):
+    """Copies of the sources written into out by one of this folder's filter scripts, at build time."""
+    command = [sys.executable, str(HERE / script), "--out", str(out)] + [str(path) for path in sources]
     run = subprocess.run(command, capture_output=True, text=True)
     if run.returncode:
-        fail(f"strip_specify.py exit {run.returncode}: {run.stderr.strip()}")
-    return [out / path.name for path in cells]
+        fail(f"{script} exit {run.returncode}: {run.stderr.strip()}")
+    return [out / path.name for path in sources]
+
+
+def strip_specify(cells, out):
+    """The platform's cell models without specify blocks."""
+    return filtered_copies("strip_specify.py", cells, out)
 
 
 def zero_start(sources, out):
-    """Copies of the netlist and cell models whose flops start at zero, made at build time by zero_start.py."""
-    command = [sys.executable, str(HERE / "zero_start.py"), "--out", str(out)] + [str(path) for path in sources]
-    run = subprocess.run(command, capture_output=True, text=True)
-    if run.returncode:
-        fail(f"zero_start.py exit {run.returncode}: {run.stderr.strip()}")
-    copies = [out / path.name for path in sources]
+    """The netlist and cell models with every flop starting at zero, as the netlist and the list of cells."""
+    copies = filtered_copies("zero_start.py", sources, out)
     return copies[0], copies[1:]
 
 
