@@ -90,6 +90,9 @@ MEASURED_SECONDS = {
 # Modules run as one simulation per test function, because one module would be the longest job
 SPLIT_MODULES = ("test_ecc_rate", "test_memory", "test_model_cases", "test_parity", "test_perf", "test_refetch_timing",
                  "test_soak", "test_update_window")
+# Modules run as several simulations on different seeds, so that the unreset flops start from
+# other values. Simulation k of a module runs on the run's seed plus k and is named seed<k>.
+SEED_RUNS = {"test_idle_inputs": 4}
 # A module or bench that has not been timed yet is taken as a long one, so that it starts early
 DEFAULT_MODULE_SECONDS = 300
 DEFAULT_UNIT_SECONDS = 120
@@ -251,7 +254,11 @@ def add_top(scheduler, build, selected, seed, coverage=False):
     simulations = []
     for module in modules:
         names = test_functions(module) if module in SPLIT_MODULES else []
-        simulations += [(module, name) for name in names] or [(module, None)]
+        runs = range(1, SEED_RUNS[module] + 1) if module in SEED_RUNS else [None]
+        simulations += [(module, name, run) for name in names or [None] for run in runs]
+
+    def stem_of(module, name, run):
+        return module + (f".{name}" if name else "") + (f".seed{run}" if run else "")
 
     def build_job():
         try:
@@ -281,17 +288,19 @@ def add_top(scheduler, build, selected, seed, coverage=False):
                     path.unlink()
             for stale in build_dir.glob(f"{module}.*xml"):
                 stale.unlink()
-        for module, name in simulations:
-            key = f"top:{module}" + (f".{name}" if name else "")
+        for module, name, run in simulations:
+            key = f"top:{stem_of(module, name, run)}"
             weight = weight_of(key, measured, DEFAULT_MODULE_SECONDS)
-            scheduler.add(key, weight, lambda module=module, name=name: run_module(module, name))
+            scheduler.add(key, weight, lambda module=module, name=name, run=run: run_module(module, name, run))
         return []
 
-    def run_module(module, name):
-        stem = module + (f".{name}" if name else "")
+    def run_module(module, name, run):
+        stem = stem_of(module, name, run)
         xml = build_dir / f"{stem}.xml"
-        test_dir = build_dir / "run" / module / (name or "")
+        test_dir = build_dir / "run" / module / (name or "") / (f"seed{run}" if run else "")
         test_dir.mkdir(parents=True, exist_ok=True)
+        bench = f"top:{module}" + (f".seed{run}" if run else "")
+        run_seed = str(int(seed) + run) if run else seed
         try:
             # Runner objects keep per-run state, so every thread takes its own copy
             copy.deepcopy(runner).test(
@@ -301,24 +310,24 @@ def add_top(scheduler, build, selected, seed, coverage=False):
                 build_dir=build_dir,
                 test_dir=test_dir,
                 results_xml=str(xml),
-                seed=seed,
+                seed=run_seed,
                 plusargs=[
                     "+verilator+rand+reset+2",
-                    f"+verilator+seed+{seed}",
+                    f"+verilator+seed+{run_seed}",
                     f"+verilator+coverage+file+{test_dir / COVERAGE_DATA}",
                 ],
                 log_file=build_dir / f"{stem}.log",
             )
         except Exception as error:
             # A checker that stops the simulation still leaves the earlier results
-            result = parse_results(xml, f"top:{module}") if xml.exists() else []
+            result = parse_results(xml, bench) if xml.exists() else []
             note = str(error).splitlines()[0] if str(error) else "simulator stopped"
             return result + [(f"top:{stem}", False, note)]
-        return parse_results(xml, f"top:{module}")
+        return parse_results(xml, bench)
 
     # The build gates every simulation, so it goes first
     scheduler.add("top:build", float("inf"), build_job)
-    return ["top:build"] + [f"top:{module}" + (f".{name}" if name else "") for module, name in simulations]
+    return ["top:build"] + [f"top:{stem_of(*simulation)}" for simulation in simulations]
 
 
 def add_unit(scheduler, build, selected, coverage=False):

@@ -2,10 +2,11 @@
 from dataclasses import dataclass
 
 from cocotb.triggers import FallingEdge
-from cocotbext.apb import Apb4Bus, ApbMaster
+from cocotbext.apb import Apb4Bus
 from pyuvm import ConfigDB, uvm_agent, uvm_analysis_port, uvm_component, uvm_driver, uvm_monitor, uvm_sequencer
 from pyuvm import uvm_sequence_item, uvm_subscriber
 
+from .apb import NoisyApbMaster
 from .memory import L2Memory
 from .mmu import MmuModel
 from .shader import ResultMonitor, ShaderDriver
@@ -21,6 +22,12 @@ def dut_of(component):
 
 def clock_of(component):
     return ConfigDB().get(component, "", "CLOCK")
+
+
+def noise_seed(settings, offset):
+    """Seed of one port's idle noise, or None with the noise off."""
+    seed = settings["idle_noise"]
+    return None if seed is None else seed * 8 + offset
 
 
 class WarpItem(uvm_sequence_item):
@@ -90,7 +97,9 @@ class ShaderUvmDriver(uvm_driver):
 
     def build_phase(self):
         settings = options(self)
-        self.bfm = ShaderDriver(dut_of(self), clock_of(self), settings["pause_chance"], settings["seed"] + 3)
+        self.bfm = ShaderDriver(
+            dut_of(self), clock_of(self), settings["pause_chance"], settings["seed"] + 3, noise_seed(settings, 0)
+        )
         self.request_port = uvm_analysis_port("request_port", self)
 
     def connect_phase(self):
@@ -146,6 +155,7 @@ class L2Responder(uvm_component):
             settings["seed"] + 1,
             settings["interleave"],
             settings["arready_chance"],
+            noise_seed(settings, 1),
         )
         self.ap = uvm_analysis_port("ap", self)
         clock = clock_of(self)
@@ -164,6 +174,7 @@ class MmuResponder(uvm_component):
             settings["walk_jitter"],
             settings["seed"] + 2,
             settings["mmu_ready_chance"],
+            noise_seed(settings, 2),
         )
         self.ap = uvm_analysis_port("ap", self)
         clock = clock_of(self)
@@ -210,7 +221,10 @@ class ApbAgent(uvm_agent):
 
     def build_phase(self):
         dut = dut_of(self)
-        self.master = ApbMaster(Apb4Bus.from_entity(dut), dut.clk, seednum=options(self)["seed"] + 5)
+        settings = options(self)
+        self.master = NoisyApbMaster(
+            Apb4Bus.from_entity(dut), dut.clk, noise_seed(settings, 3), seednum=settings["seed"] + 5
+        )
         self.master.return_int = True
         self.master.log.setLevel("WARNING")
         self.monitor = ApbMonitor("monitor", self)

@@ -42,6 +42,8 @@ DEFAULT_OPTIONS = dict(
     buffer_depth=16,
     credit_chance=1.0,
     watchdog_cycles=5000,
+    # a seed turns on random data on every idle input and masked lane
+    idle_noise=None,
 )
 
 
@@ -200,6 +202,7 @@ class TmuEnv(uvm_env):
     async def access(self, address, write=False, value=0):
         """One APB access driven here, returning (prdata, pslverr) of its access phase."""
         await self.apb.wait()
+        self.apb.hold = True
         # the APB master deasserts psel on the edge after it reports idle
         await ClockCycles(self.dut.clk, 2)
         dut = self.dut
@@ -218,6 +221,7 @@ class TmuEnv(uvm_env):
         dut.psel.value = 0
         dut.penable.value = 0
         dut.pwrite.value = 0
+        self.apb.hold = False
         return data, error
 
     async def set_counts(self, descriptors, samplers):

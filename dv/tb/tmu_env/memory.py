@@ -31,7 +31,7 @@ class Burst:
 class L2Memory(Memory):
     """AXI4 read slave on the m_axi_* ports of the TMU."""
 
-    def __init__(self, dut, clock, latency=20, jitter=0, seed=3, interleave=True, arready_chance=1.0):
+    def __init__(self, dut, clock, latency=20, jitter=0, seed=3, interleave=True, arready_chance=1.0, noise_seed=None):
         super().__init__(size=2**40)
         self.dut = dut
         self.clock = clock
@@ -62,6 +62,8 @@ class L2Memory(Memory):
         self.last_ar_cycle = 0
         # picks the next burst to send a beat of from the eligible ones, in place of the draw
         self.pick = None
+        # random R payload in every cycle without a beat, when seeded
+        self.noise = None if noise_seed is None else random.Random(noise_seed)
         dut.m_axi_arready.value = 0
         dut.m_axi_rvalid.value = 0
         dut.m_axi_rid.value = 0
@@ -239,7 +241,13 @@ class L2Memory(Memory):
                 self._drive_beat(current)
 
     def _drive_idle(self):
-        self.dut.m_axi_rvalid.value = 0
+        dut = self.dut
+        dut.m_axi_rvalid.value = 0
+        if self.noise is not None:
+            dut.m_axi_rid.value = self.noise.getrandbits(len(dut.m_axi_rid))
+            dut.m_axi_rdata.value = self.noise.getrandbits(len(dut.m_axi_rdata))
+            dut.m_axi_rresp.value = self.noise.getrandbits(2)
+            dut.m_axi_rlast.value = self.noise.getrandbits(1)
 
     def _drive_beat(self, burst):
         addr = burst.addr + burst.sent * burst.size

@@ -22,7 +22,7 @@ class Walk:
 class MmuModel:
     """Answers walks after a latency, in any order, from its page tables."""
 
-    def __init__(self, dut, clock, latency=30, jitter=10, seed=4, req_ready_chance=1.0):
+    def __init__(self, dut, clock, latency=30, jitter=10, seed=4, req_ready_chance=1.0, noise_seed=None):
         self.dut = dut
         self.clock = clock
         self.latency = latency
@@ -39,6 +39,8 @@ class MmuModel:
         self.max_outstanding = 0
         self.protocol_errors = []
         self.listeners = []
+        # random response fields in every cycle without a response, when seeded
+        self.noise = None if noise_seed is None else random.Random(noise_seed)
         dut.mmu_req_ready.value = 0
         dut.mmu_rsp_valid.value = 0
         dut.mmu_rsp_id.value = 0
@@ -88,6 +90,15 @@ class MmuModel:
             ppn &= ~0xF
         return ppn, size, FAULT_NONE
 
+    def _drive_idle(self):
+        dut = self.dut
+        dut.mmu_rsp_valid.value = 0
+        if self.noise is not None:
+            dut.mmu_rsp_id.value = self.noise.getrandbits(len(dut.mmu_rsp_id))
+            dut.mmu_rsp_ppn.value = self.noise.getrandbits(len(dut.mmu_rsp_ppn))
+            dut.mmu_rsp_page_size.value = self.noise.getrandbits(1)
+            dut.mmu_rsp_fault.value = self.noise.getrandbits(2)
+
     async def _run(self):
         dut = self.dut
         self.current = None
@@ -97,7 +108,7 @@ class MmuModel:
                 self.pending.clear()
                 self.current = None
                 dut.mmu_req_ready.value = 0
-                dut.mmu_rsp_valid.value = 0
+                self._drive_idle()
                 continue
             if dut.mmu_req_valid.value == 1 and dut.mmu_req_ready.value == 1:
                 walk_id = int(dut.mmu_req_id.value)
@@ -123,7 +134,7 @@ class MmuModel:
                     self.current = self.rng.choice(due)
                     self.pending.remove(self.current)
             if self.current is None:
-                dut.mmu_rsp_valid.value = 0
+                self._drive_idle()
             else:
                 ppn, size, fault = self._answer(self.current.vpn)
                 dut.mmu_rsp_valid.value = 1

@@ -8,6 +8,19 @@ from cocotb.triggers import RisingEdge
 
 LANES = 4
 WARP_SLOTS = 32
+# NaN, infinity, zero and denormal words of either sign
+SPECIAL_WORDS = (
+    0x7FC00000,
+    0xFFC00000,
+    0x7F800001,
+    0xFFBFFFFF,
+    0x7F800000,
+    0xFF800000,
+    0x00000000,
+    0x80000000,
+    0x00000001,
+    0x807FFFFF,
+)
 
 
 def f32_bits(value):
@@ -42,6 +55,18 @@ class Result:
     cycle: int
 
 
+def noise_word(rng):
+    """An FP32 word for a field the block must not use: special, denormal, any bits or an ordinary value."""
+    pick = rng.random()
+    if pick < 0.3:
+        return rng.choice(SPECIAL_WORDS)
+    if pick < 0.45:
+        return rng.getrandbits(23) | (rng.getrandbits(1) << 31)
+    if pick < 0.7:
+        return rng.getrandbits(32)
+    return f32_bits(rng.uniform(-4.0, 4.0))
+
+
 def pack_lanes(values):
     word = 0
     for lane, value in enumerate(values):
@@ -60,7 +85,7 @@ def pack_grads(grads):
 class ShaderDriver:
     """Sends warps of eight beats, spending one request credit per warp."""
 
-    def __init__(self, dut, clock, pause_chance=0.0, seed=1):
+    def __init__(self, dut, clock, pause_chance=0.0, seed=1, noise_seed=None):
         self.dut = dut
         self.clock = clock
         self.credits = 0
@@ -79,6 +104,8 @@ class ShaderDriver:
         self.pulses_since_reset = 0
         self.warps_returned = 0
         self.protocol_errors = []
+        # random data on every idle cycle and on masked lanes, when seeded
+        self.noise = None if noise_seed is None else random.Random(noise_seed)
         self.idle_drive()
         cocotb.start_soon(self._count_credits())
         cocotb.start_soon(self._drive())
@@ -86,6 +113,9 @@ class ShaderDriver:
     def idle_drive(self):
         dut = self.dut
         dut.req_valid.value = 0
+        if self.noise is not None:
+            self._idle_noise()
+            return
         dut.req_warp_id.value = 0
         dut.req_beat.value = 0
         dut.req_op.value = 0
@@ -97,6 +127,37 @@ class ShaderDriver:
         dut.req_coord_r.value = 0
         dut.req_lod.value = 0
         dut.req_grad.value = 0
+
+    def _idle_noise(self):
+        dut = self.dut
+        rng = self.noise
+        dut.req_warp_id.value = rng.getrandbits(len(dut.req_warp_id))
+        dut.req_beat.value = rng.getrandbits(len(dut.req_beat))
+        dut.req_op.value = rng.getrandbits(len(dut.req_op))
+        dut.req_desc_index.value = rng.getrandbits(len(dut.req_desc_index))
+        dut.req_samp_index.value = rng.getrandbits(len(dut.req_samp_index))
+        dut.req_lane_mask.value = rng.getrandbits(len(dut.req_lane_mask))
+        dut.req_coord_s.value = pack_lanes([noise_word(rng) for _ in range(LANES)])
+        dut.req_coord_t.value = pack_lanes([noise_word(rng) for _ in range(LANES)])
+        dut.req_coord_r.value = pack_lanes([noise_word(rng) for _ in range(LANES)])
+        dut.req_lod.value = pack_lanes([noise_word(rng) for _ in range(LANES)])
+        dut.req_grad.value = pack_grads([[noise_word(rng) for _ in range(6)] for _ in range(LANES)])
+
+    def _masked_noise(self, beat):
+        """Random words on the lanes outside the mask, kept in the beat so the model sees what was driven.
+
+        The coordinates of masked lanes still feed the quad's derivatives, so the model must
+        take them. Their LOD and gradients must not matter.
+        """
+        rng = self.noise
+        for lane in range(LANES):
+            if (beat.lane_mask >> lane) & 1:
+                continue
+            beat.s[lane] = noise_word(rng)
+            beat.t[lane] = noise_word(rng)
+            beat.r[lane] = noise_word(rng)
+            beat.lod[lane] = noise_word(rng)
+            beat.grad[lane] = [noise_word(rng) for _ in range(6)]
 
     def reset(self):
         # A warp still on its way through the sequencer belongs to the traffic before the reset
@@ -165,6 +226,8 @@ class ShaderDriver:
             beat = warp.pop(0)
             if position == 0:
                 self.credits -= 1
+            if self.noise is not None:
+                self._masked_noise(beat)
             self._apply(beat)
             beat.accepted_cycle = self.clock.now
             self.sent.append(beat)

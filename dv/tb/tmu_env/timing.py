@@ -80,6 +80,7 @@ async def write_at(env, address, value, edge):
     dut = env.dut
     async with env.apb_lock:
         await env.apb.wait()
+        env.apb.hold = True
         await ClockCycles(dut.clk, 2)
         await falling_at(env, edge - 3)
         await RisingEdge(dut.clk)
@@ -94,6 +95,7 @@ async def write_at(env, address, value, edge):
         dut.psel.value = 0
         dut.penable.value = 0
         dut.pwrite.value = 0
+        env.apb.hold = False
     taken = [t.cycle for t in env.apb_agent.monitor.transfers if t.write and t.address == address]
     assert taken and taken[-1] == edge, f"write to {address:#x} taken at {taken[-1:]}, planned for edge {edge}"
 
