@@ -188,7 +188,7 @@ the last act of a test is counted.
    * - ``test_prefetch``
      - ``inject`` (bus errors on table fetches), ``park``
    * - ``test_counters``, ``test_design_cases``, ``test_spec_registers``,
-       ``test_spec_sampling``
+       ``test_spec_sampling``, ``test_idle_inputs``
      - no group of their own. They check rules of the interface
        specification, and their counts add to the groups their traffic
        reaches.
@@ -986,6 +986,81 @@ every burst before it reads IDLE. The module runs in about 5 s.
        waiting on AR is outstanding, and 1 once it has ended
      - ``top:test_spec_rules:test_idle_clear_with_table_fetch_outstanding``
 
+Idle inputs
+===========
+
+The block may use the data of an input only in a cycle in which its valid
+says so, and only the lanes the mask enables. ``test_idle_inputs`` checks that
+nothing else reaches a result, a record or a counter. With the environment
+option ``idle_noise`` set to a seed, every driver writes random values in each
+cycle in which it leaves its valid low:
+
+.. list-table:: Inputs driven at random while idle
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Fields, and when
+   * - Request
+     - ``req_warp_id``, ``req_beat``, ``req_op``, ``req_desc_index``,
+       ``req_samp_index``, ``req_lane_mask``, ``req_coord_s``,
+       ``req_coord_t``, ``req_coord_r``, ``req_lod`` and ``req_grad``, while
+       ``req_valid`` is low
+   * - AXI R channel
+     - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp`` and ``m_axi_rlast``,
+       while ``m_axi_rvalid`` is low
+   * - MMU response
+     - ``mmu_rsp_id``, ``mmu_rsp_ppn``, ``mmu_rsp_page_size`` and
+       ``mmu_rsp_fault``, while ``mmu_rsp_valid`` is low
+   * - APB
+     - ``paddr``, ``pwdata`` and ``pwrite`` while ``psel`` is low, with
+       ``penable`` low as well. The port has no ``pstrb`` or ``pprot``.
+
+On every beat the shader driver also replaces the coordinates, LOD and
+gradients of each lane outside the mask with random words, a third of them NaN,
+infinity, zero or denormal patterns, and a beat with an empty mask gets a
+random op, descriptor index and sampler index, because such a beat looks
+nothing up. The coordinates of a masked lane still
+feed the quad's derivatives, so the driver writes the words it drove back into
+the beat and the model takes them from there. ``m_axi_arready`` and
+``res_credit`` keep their usual behaviour. Cocotb keeps only the last write to
+a signal in a time step, so each driver writes its noise in its own loop, in a
+cycle in which it has already decided to leave valid low, and a transfer is
+never overwritten. For APB we take over the transfer loop of the cocotbext-apb
+master when the option is set (same timing, noise in the idle cycles), and
+``env.access`` and the timed APB write stop the noise while they drive the
+pins themselves. Without the option every driver behaves as before.
+
+``test_idle_noise_traffic`` sends 128 warps over twelve textures of every
+format in 2D, array and cube views on 4 KiB and 64 KiB pages, with eight
+samplers that give nearest, bilinear, trilinear and anisotropic filtering and
+every address mode. Beats take every op and partial or empty masks, and the L2
+model answers after 30 to 180 cycles, out of order and with interleaved
+beats. A software coroutine reads and writes registers and invalidates the
+caches in between. At the end every error counter and the fault queue must
+read zero, PERF_QUADS must equal the results and PERF_RBEATS the R beats
+taken. ``test_idle_noise_errors`` runs the same kind of traffic with SLVERR or
+DECERR on the block of two descriptors, while the software coroutine reads
+the records as they come. They are compared with the model's as a set,
+because warps can pass each other. A SAMPLE_LOD beat then reads an unmapped
+page and its warp parks while other warps run. The test checks the record,
+PARK_INFO and PARK_ADDR, maps the page and writes REPLAY, and every result
+must then match. BUS_ERROR must equal the failing table fetches on the R
+channel, XLATE_FAULT the faulting walk responses and DESC_ERROR the
+DESC_ERROR results.
+
+A watcher samples the pins at every falling edge. It fails a test when a port
+had fewer than 200 idle cycles, when the idle data changed in fewer than 90%
+of them or when PENABLE was high without PSEL, so a run in which the noise
+did not reach the block cannot pass.
+
+``dv/run.py`` runs the module as four simulations, named ``seed1`` to
+``seed4``, and simulation k takes the run's seed plus k (12346 to 12349 by
+default). The seed is cocotb's random seed, from which both tests draw their
+stimulus and noise, and also ``+verilator+seed``, so with ``--x-initial
+unique`` and ``+verilator+rand+reset+2`` the flops without a reset start from
+different values in each simulation.
+
 Test names and the test index
 =============================
 
@@ -996,14 +1071,19 @@ runner and cocotb form them. A top-level case is
 ``top:<module>:<test>`` and a unit bench case ``unit:<bench>:<test>``, where
 the test is the cocotb function's name. A parametrized test gives one case per
 value, named as cocotb names it
-(``top:test_update_window:test_invalidate_stalled_quad/kind=okay``).
+(``top:test_update_window:test_invalidate_stalled_quad/kind=okay``). A
+module that runs on several seeds gives each case once per simulation, with
+the simulation after the module
+(``top:test_idle_inputs.seed1:test_idle_noise_traffic``).
 
 The runner adds lines of its own when a job fails as a whole:
 ``top:build`` when the top level does not build, ``unit:<bench>:make`` or
 ``unit:<bench>:results`` when a bench's make fails or leaves no results, and
 ``top:<module>.<test>`` when the simulation of one case of a module that runs
-one simulation per case stops early or does not run. ``make gatesim`` prints its cases as
-``gate:<module>:<test>``. The suite holds 339 cases, 178 at the top level and
+one simulation per case stops early or does not run, and
+``top:<module>.seed<k>`` when one simulation of a module that runs on several
+seeds does. ``make gatesim`` prints its cases as
+``gate:<module>:<test>``. The suite holds 347 cases, 186 at the top level and
 161 in the unit benches. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB
@@ -1211,6 +1291,21 @@ document, the index names that section.
      - The park record and registers name the faulting line, never a bus-error
        line with a bad tag
      - Park slots, Fault queue
+   * - ``top:test_idle_inputs.seed1:test_idle_noise_traffic``,
+       ``top:test_idle_inputs.seed2:test_idle_noise_traffic``,
+       ``top:test_idle_inputs.seed3:test_idle_noise_traffic``,
+       ``top:test_idle_inputs.seed4:test_idle_noise_traffic``
+     - Mixed traffic over every format, filter, address mode and view with
+       random data on every idle input and masked lane (Idle inputs)
+     - Shader request port, Memory port, MMU port, Control port and
+       registers, Derivatives
+   * - ``top:test_idle_inputs.seed1:test_idle_noise_errors``,
+       ``top:test_idle_inputs.seed2:test_idle_noise_errors``,
+       ``top:test_idle_inputs.seed3:test_idle_noise_errors``,
+       ``top:test_idle_inputs.seed4:test_idle_noise_errors``
+     - Descriptor fetch errors, then a translation fault parked and replayed
+       over APB, under the same noise (Idle inputs)
+     - Fault queue, Fault parking and replay, Errors
    * - ``top:test_memory:test_walks_outstanding``
      - Exactly eight walks outstanding, one per walk id (Limits and refetch
        causes)

@@ -61,7 +61,7 @@ TRAFFIC = dict(
 )
 ERR_COUNTERS = 14
 PARK_REPLAY = 1
-WARPS = 160
+WARPS = 128
 MASKS = (0xF, 0xF, 0xF, 0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0x6, 0x9, 0xB, 0xE)
 
 # Texture and sampler tables of the error test
@@ -216,11 +216,13 @@ class IdleWatch:
 class Software:
     """Register reads and writes between the quads, as a driver would make them."""
 
-    def __init__(self, env, rng, invalidates):
+    def __init__(self, env, rng, invalidates=False, drain=False):
         self.env = env
         self.rng = rng
         self.invalidates = invalidates
+        self.drain = drain
         self.running = True
+        self.records = []
         self.errors = []
         self.accesses = 0
         self.quads_seen = 0
@@ -234,7 +236,7 @@ class Software:
             if not self.running:
                 break
             self.accesses += 1
-            action = rng.randrange(6 if self.invalidates else 5)
+            action = rng.randrange(6)
             if action == 0:
                 value = await env.read(REG_ID)
                 if value != ID_VALUE:
@@ -259,8 +261,12 @@ class Software:
             elif action == 4:
                 await env.read(REG_STATUS)
                 await env.read(err_count(rng.randrange(ERR_COUNTERS)))
-            else:
+            elif self.invalidates:
                 await env.write(REG_INVALIDATE, rng.choice([1, 2, 4, 7]))
+            elif self.drain:
+                self.records += await env.drain_faults()
+            else:
+                await env.read(REG_PARK_VALID)
 
     async def stop(self):
         self.running = False
@@ -276,9 +282,8 @@ def record_key(record):
     return (record.warp_id, record.beat, record.type, record.desc_index)
 
 
-async def compare_records(env, expected):
-    """Records of the queue against the expected ones, as a set, because warps may pass each other."""
-    seen = await env.drain_faults()
+def compare_records(env, seen, expected):
+    """Records read from the queue against the expected ones, as a set, because warps may pass each other."""
     env.compare_records(sorted(seen, key=record_key), sorted(expected, key=record_key))
 
 
@@ -375,18 +380,21 @@ async def test_idle_noise_errors(dut):
     env.memory.add_error(env.layout.desc_base + 32 * BAD_FETCH_DESCS[0], 64, rng.choice([RESP_SLVERR, RESP_DECERR]))
     faulting_walks = []
     env.mmu.listeners.append(lambda walk, fault: faulting_walks.append(walk) if fault else None)
-    software = Software(env, random.Random(seed + 1), invalidates=False)
+    software = Software(env, random.Random(seed + 1), drain=True)
 
-    # Descriptor fetch errors among good quads
+    # Descriptor fetch errors among good quads, with the records read while they come
     for _ in range(48):
         env.send_warp(random_warp(rng, textures, rng.randrange(FAULT_WARP_ID), BAD_FETCH_DESCS))
     warp_id = rng.randrange(FAULT_WARP_ID)
     env.send_warp([beat(warp_id, number, SAMPLE_LOD, desc=BAD_FETCH_DESCS[number % 2]) for number in range(8)])
     await env.wait_done(limit=400000)
+    await software.stop()
     env.check()
     assert env.scoreboard.by_status[DESC_ERROR] >= 8
-    await compare_records(env, [e.record for e in env.scoreboard.records])
+    records = software.records + await env.drain_faults()
+    compare_records(env, records, [e.record for e in env.scoreboard.records])
     records_before = len(env.scoreboard.records)
+    software = Software(env, random.Random(seed + 2))
 
     # Translation fault, parked and replayed by software while other warps run
     saved = unmap_lower_rows(env, fault_desc)

@@ -144,12 +144,17 @@ class ShaderDriver:
         dut.req_grad.value = pack_grads([[noise_word(rng) for _ in range(6)] for _ in range(LANES)])
 
     def _masked_noise(self, beat):
-        """Random words on the lanes outside the mask, kept in the beat so the model sees what was driven.
+        """Random words on the lanes outside the mask, kept in the beat so that the model sees what was driven.
 
         The coordinates of masked lanes still feed the quad's derivatives, so the model must
         take them. Their LOD and gradients must not matter.
         """
         rng = self.noise
+        # a beat without an active lane looks nothing up, so its op and indices are free too
+        if beat.lane_mask == 0:
+            beat.op = rng.getrandbits(4)
+            beat.desc_index = rng.getrandbits(16)
+            beat.samp_index = rng.getrandbits(12)
         for lane in range(LANES):
             if (beat.lane_mask >> lane) & 1:
                 continue
