@@ -1017,19 +1017,20 @@ cycle in which it leaves its valid low:
        ``penable`` low as well. The port has no ``pstrb`` or ``pprot``.
 
 On every beat the shader driver also replaces the coordinates, LOD and
-gradients of each lane outside the mask with random words, a third of them NaN,
-infinity, zero or denormal patterns, and a beat with an empty mask gets a
-random op, descriptor index and sampler index, because such a beat looks
-nothing up. The coordinates of a masked lane still
-feed the quad's derivatives, so the driver writes the words it drove back into
-the beat and the model takes them from there. ``m_axi_arready`` and
-``res_credit`` keep their usual behaviour. Cocotb keeps only the last write to
-a signal in a time step, so each driver writes its noise in its own loop, in a
-cycle in which it has already decided to leave valid low, and a transfer is
-never overwritten. For APB we take over the transfer loop of the cocotbext-apb
-master when the option is set (same timing, noise in the idle cycles), and
-``env.access`` and the timed APB write stop the noise while they drive the
-pins themselves. Without the option every driver behaves as before.
+gradients of each lane outside the mask with random words, about half of them
+NaN, infinity, zero or denormal patterns. A beat with an empty mask looks
+nothing up, so it also gets a random op, descriptor index and sampler index.
+The coordinates of a masked lane still feed the quad's derivatives, so the
+driver writes the words it drove back into the beat and the model takes them
+from there. ``m_axi_arready`` and ``res_credit`` keep their usual behaviour.
+
+Cocotb keeps only the last write to a signal in a time step, so each driver
+writes its noise in its own loop, in a cycle in which it has already decided
+to leave valid low, and a transfer is never overwritten. For APB we take over
+the transfer loop of the cocotbext-apb master when the option is set (same
+timing, noise in the idle cycles), and ``env.access`` and the timed APB write
+stop the noise while they drive the pins themselves. Without the option every
+driver behaves as before.
 
 ``test_idle_noise_traffic`` sends 128 warps over twelve textures of every
 format in 2D, array and cube views on 4 KiB and 64 KiB pages, with eight
@@ -1040,9 +1041,9 @@ beats. A software coroutine reads and writes registers and invalidates the
 caches in between. At the end every error counter and the fault queue must
 read zero, PERF_QUADS must equal the results and PERF_RBEATS the R beats
 taken. ``test_idle_noise_errors`` runs the same kind of traffic with SLVERR or
-DECERR on the block of two descriptors, while the software coroutine reads
-the records as they come. They are compared with the model's as a set,
-because warps can pass each other. A SAMPLE_LOD beat then reads an unmapped
+DECERR on the 64-byte block of two descriptors, while the software
+coroutine reads the records as they come. They are compared with the model's
+as a set, because warps can pass each other. A SAMPLE_LOD beat then reads an unmapped
 page and its warp parks while other warps run. The test checks the record,
 PARK_INFO and PARK_ADDR, maps the page and writes REPLAY, and every result
 must then match. BUS_ERROR must equal the failing table fetches on the R
