@@ -29,6 +29,7 @@ STATUS_BUS_ERROR = 2
 STATUS_DATA_ERROR = 4
 ARID_REFETCH = 0x80
 REFETCH_REQUESTER = 128
+REFETCH_FREE, REFETCH_OWNER, REFETCH_LOOKUP, REFETCH_DATA = 0, 1, 2, 6
 RESP_OKAY, RESP_EXOKAY, RESP_SLVERR, RESP_DECERR = 0, 1, 2, 3
 EVENT_W = 5
 
@@ -104,9 +105,13 @@ class Bench:
         # Cycles in which the idle flag was seen high
         self.idle_cycles = []
 
-    async def start(self):
+    async def start(self, clock=True, reset_cycles=4):
+        """Resets the table, with rst_n sampled low at reset_cycles + 1 edges. A bench that takes
+        over from another one after a reset in mid-traffic keeps the clock running, and its models
+        start empty, as the reset tag stage, data store, TLB and memory do."""
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for name in ("use_tlb", "mmu_req_ready", "mmu_rsp_valid", "mmu_rsp_id", "mmu_rsp_ppn",
                      "mmu_rsp_page_size", "mmu_rsp_fault", "alloc_valid", "alloc_slot", "alloc_line_va", "refetch_valid", "refetch_slot",
                      "refetch_line_va", "refetch_va_bad", "xlate_req_ready", "xlate_rsp_valid", "xlate_rsp_id",
@@ -115,14 +120,17 @@ class Bench:
                      "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "fault_ready"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
-        for _ in range(4):
+        for _ in range(reset_cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.m_axi_rready.value) or int(dut.m_axi_arvalid.value):
                 self.errors.append("AXI handshake signal high in reset")
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
-        cocotb.start_soon(self._run())
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.task.cancel()
 
     # Stimulus
     def map_page(self, vpn, ppn):
@@ -291,6 +299,8 @@ class Bench:
                             self.failed_cycles.append(self.cycle)
             if int(dut.fill_valid.value):
                 slot = int(dut.fill_slot.value)
+                if not self.expect.get(slot):
+                    self.errors.append(f"data store write to slot {slot} with no line in flight")
                 self.store.setdefault(slot, [None, None])[int(dut.fill_half.value)] = int(dut.fill_data.value)
             if int(dut.update_valid.value):
                 self._check_update(int(dut.update_slot.value), int(dut.update_state.value),
@@ -448,6 +458,76 @@ async def stream(bench, rng, lines):
         bench.allocate(slot, line_va)
         if rng.random() < 0.3:
             await RisingEdge(bench.dut.clk)
+
+
+async def wait_refetch(dut, state):
+    while int(dut.u_miss.u_unit.u_refetch.state_q.value) != state:
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def random_start(dut):
+    """From random register values, a refetch and fills taken in the first cycle after reset run as
+    later ones do. A reset with a refetch in flight leaves its word behind, naming a slot that a
+    new fill owns: the word does nothing before the next refetch, also when it fails its check,
+    and no recorded address outlives the reset."""
+    miss = dut.u_miss.u_unit
+    dut._log.info(f"refetch word {int(miss.u_refetch.word_q.value):#x} and slot copy "
+                  f"{int(miss.u_refetch.slot_copy_q.value):#x} before reset")
+    vpn = 0x0B0A7F00D
+    bench = Bench(dut, seed=41)
+    bench.map_page(vpn, 0x0135791)
+
+    # Requests in the first cycle after reset, one refetch of a slot that a fill takes then
+    bench.allocate(7, (vpn << 5) | 7)
+    bench.refetch(7, (vpn << 5) | 7)
+    for slot in (9, 11, 12):
+        bench.allocate(slot, (vpn << 5) | slot)
+    await bench.start()
+    await bench.settle()
+    assert bench.refetch_taken_log[0][0] == 1 and bench.alloc_log[0][0] == 1
+    assert [u[2] for u in bench.updates if u[1] == 7] == [LINE_READY, LINE_PENDING, LINE_READY]
+    assert bench.events == {CNT_BUS_ERROR: 0, CNT_REFETCH: 1, CNT_META_ERROR: 0}, bench.events
+    bench.check()
+
+    # Reset while a refetch of slot 9 waits for its beats
+    bench.axi_latency = (60, 60)
+    bench.refetch(9, (vpn << 5) | 9)
+    await wait_refetch(dut, REFETCH_DATA)
+    bench.stop()
+
+    # The page moves, so a read from an address recorded before the reset fetches the wrong line
+    bench = Bench(dut, seed=42)
+    bench.map_page(vpn, 0x0864200)
+    bench.axi_latency = (40, 40)
+    bench.allocate(9, (vpn << 5) | 9)
+    await bench.start(clock=False, reset_cycles=0)
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(miss.u_refetch.state_q.value) == REFETCH_FREE
+    assert int(miss.refetch_slot.value) == 9 and int(miss.refetch_owned.value) == 1
+
+    # The same word with an uncorrectable error
+    await RisingEdge(dut.clk)
+    miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x60
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(miss.u_refetch.word_bad.value) == 1 and int(miss.refetch_slot.value) == 9
+        assert int(miss.refetch_lost.value) == 0 and int(miss.refetch_update_want.value) == 0
+    assert 9 in bench.expect and not bench.updates
+
+    # Slot 11 was recorded before the reset and has had no fill since, so its refetch translates
+    await RisingEdge(dut.clk)
+    bench.refetch(11, (vpn << 5) | 11)
+    bench.refetch(9, (vpn << 5) | 9)
+    await bench.settle()
+    assert [x[1:] for x in bench.xlate_log if x[1] == REFETCH_REQUESTER] == [(REFETCH_REQUESTER, vpn)]
+    assert [u[2] for u in bench.updates if u[1] == 9] == [LINE_READY, LINE_PENDING, LINE_READY]
+    assert [u[2] for u in bench.updates if u[1] == 11] == [LINE_PENDING, LINE_READY]
+    assert bench.events == {CNT_BUS_ERROR: 0, CNT_REFETCH: 2, CNT_META_ERROR: 0}, bench.events
+    bench.check()
 
 
 @cocotb.test()

@@ -83,17 +83,23 @@ class Bench:
         self.req_stall_cycles = 0
         self.expect_override = {}
 
-    async def start(self):
+    async def start(self, clock=True, reset_cycles=4):
+        """Resets the TLB. A bench that takes over from another one after a reset in mid-traffic
+        keeps the clock running, and its MMU starts with no walk outstanding, as a reset MMU does."""
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for name in ("req_valid", "req_id", "req_vpn", "tlb_inval_req", "mmu_req_ready",
                      "mmu_rsp_valid", "mmu_rsp_id", "mmu_rsp_ppn", "mmu_rsp_page_size", "mmu_rsp_fault"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
-        for _ in range(4):
+        for _ in range(reset_cycles):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
-        cocotb.start_soon(self._run())
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.task.cancel()
 
     def request(self, requester, vpn):
         self.queue.append((requester, vpn))
@@ -201,6 +207,47 @@ class Bench:
 
 def random_vpn(rng):
     return rng.getrandbits(36)
+
+
+@cocotb.test()
+async def random_start(dut):
+    """From random register values, lookups taken from the first cycle after reset walk and answer
+    as later ones do. A reset with entries filled and walks outstanding leaves neither behind: the
+    same pages walk again, each once, and answer from the page tables as they are after the reset."""
+    rng = random.Random(10)
+    bench = Bench(dut, seed=10)
+    pages = [random_vpn(rng) for _ in range(12)]
+    for vpn in pages:
+        bench.mmu.map_4k(vpn, rng.getrandbits(28))
+    for requester, vpn in enumerate(pages):
+        bench.request(requester, vpn)
+    await bench.start()
+    await bench.settle()
+    assert sorted(w[2] for w in bench.walks) == sorted(pages), bench.walks
+    assert len(bench.answers) == len(pages)
+    bench.check()
+
+    # Two new pages walk slowly, and the reset comes with both walks out
+    bench.mmu.latency = (80, 80)
+    bench.mmu.map_4k(pages[6] ^ 1, rng.getrandbits(28))
+    bench.mmu.map_4k(pages[7] ^ 1, rng.getrandbits(28))
+    bench.request(20, pages[6] ^ 1)
+    bench.request(21, pages[7] ^ 1)
+    for _ in range(30):
+        await RisingEdge(dut.clk)
+    assert len(bench.walking) == 2, bench.walking
+    bench.stop()
+
+    bench = Bench(dut, seed=11)
+    for vpn in pages + [pages[6] ^ 1, pages[7] ^ 1]:
+        bench.mmu.map_4k(vpn, rng.getrandbits(28))
+    for requester, vpn in enumerate(pages + [pages[6] ^ 1, pages[7] ^ 1]):
+        bench.request(requester, vpn)
+    await bench.start(clock=False, reset_cycles=1)
+    await bench.settle()
+    assert len(bench.walks) == len(pages) + 2, f"entries or walks outlived the reset: {bench.walks}"
+    assert len(bench.answers) == len(pages) + 2
+    bench.check()
 
 
 @cocotb.test()
