@@ -10,6 +10,10 @@ module abt_miss_refetch_chk
     input logic       close_wait,
     input logic       update_want,
     input logic       update_taken,
+    input logic       xlate_want,
+    input logic       ar_want,
+    input logic       beat_wait,
+    input logic       drop,
     input logic       close_request,
     input logic       close_done,
     input logic       lost
@@ -73,6 +77,15 @@ module abt_miss_refetch_chk
       (request_valid && request_ready) |=> (state == STATE_OWNER));
   a_update_owner :
   assert property (@(posedge clk) disable iff (!rst_n) update_want |-> (state == STATE_OWNER));
+  a_lost_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (lost || drop) |-> !(xlate_want || ar_want));
+
+  // The request word and its slot copy are loaded as the entry leaves FREE, and a free entry
+  // asks for nothing, so their values from before the first request are never used
+  a_free_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == STATE_FREE)
+      |-> !(update_want || xlate_want || ar_want || beat_wait || close_request || lost));
 endmodule
 
 bind abt_miss_refetch abt_miss_refetch_chk u_chk (
@@ -84,6 +97,10 @@ bind abt_miss_refetch abt_miss_refetch_chk u_chk (
     .close_wait(close_wait),
     .update_want(update_want),
     .update_taken(update_taken),
+    .xlate_want(xlate_want),
+    .ar_want(ar_want),
+    .beat_wait(beat_wait),
+    .drop(drop_q),
     .close_request(close_request),
     .close_done(close_done),
     .lost(lost)

@@ -190,8 +190,9 @@ module abt_miss_refetch
 
   // Requests to the rest of the table
   assign update_want = (state_q == REFETCH_OWNER) && !slot_owned && !lost && !drop_q;
-  assign xlate_want = (state_q == REFETCH_XLATE);
-  // A request word that fails its check closes the entry, so it sends no AR in that cycle
+  // A request word that fails its check closes the entry, so it sends no translation or AR in
+  // that cycle. A translation sent then would come back after the close, to the next refetch.
+  assign xlate_want = (state_q == REFETCH_XLATE) && !stop;
   assign ar_want = (state_q == REFETCH_AR) && !pa_bad && !stop;
 
   assign beat_wait = (state_q == REFETCH_DATA);

@@ -1073,6 +1073,38 @@ async def refetch_lost_before_pending(dut):
     bench.check()
 
 
+@cocotb.test()
+async def refetch_lost_before_translation(dut):
+    """A refetch whose slot and VA word is lost after its PENDING and before it translates sends no
+    translation. It closes the line with the data flag, and the next refetch, translating the
+    line of another page, takes no answer but its own."""
+    bench = Bench(dut, seed=43)
+    await bench.start()
+    miss = dut.u_miss.u_unit
+    vpn = 0x0C0FFEE00
+    bench.map_page(vpn, 0x0456789)
+    bench.map_page(vpn + 8, 0x0987654)
+    bench.tlb_latency = (40, 40)
+
+    # No fill since reset, so both refetches translate
+    bench.refetch(50, vpn << 5)
+    await wait_refetch(dut, REFETCH_LOOKUP)
+    miss.u_refetch.word_q.value = int(miss.u_refetch.word_q.value) ^ 0x60
+    refetch = bench.expect[50][-1]
+    refetch.update(decided=True, pa=None, final=(LINE_ERROR, 0, 1))
+    xlates = len(bench.xlate_log)
+    await bench.settle()
+    assert [u[1:] for u in bench.updates] == [(50, LINE_PENDING, 0), (50, LINE_ERROR, 0)], bench.updates
+    assert len(bench.xlate_log) == xlates, f"lost refetch translated: {bench.xlate_log[xlates:]}"
+
+    bench.refetch(51, (vpn + 8) << 5)
+    await bench.settle()
+    assert bench.updates[-1][1:] == (51, LINE_READY, 0)
+    assert bench.events[CNT_META_ERROR] == 1 and bench.events[CNT_REFETCH] == 2
+    assert not bench.tlb_pending
+    bench.check()
+
+
 async def held_close_case(dut, seed, translate):
     """Runs a first refetch of one line to its close while a second refetch of the line waits.
 
