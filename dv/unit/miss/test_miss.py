@@ -29,7 +29,8 @@ STATUS_BUS_ERROR = 2
 STATUS_DATA_ERROR = 4
 ARID_REFETCH = 0x80
 REFETCH_REQUESTER = 128
-REFETCH_FREE, REFETCH_OWNER, REFETCH_LOOKUP, REFETCH_DATA = 0, 1, 2, 6
+REFETCH_FREE, REFETCH_OWNER, REFETCH_LOOKUP, REFETCH_XLATE_WAIT = 0, 1, 2, 4
+REFETCH_AR, REFETCH_DATA, REFETCH_CLOSE = 5, 6, 7
 RESP_OKAY, RESP_EXOKAY, RESP_SLVERR, RESP_DECERR = 0, 1, 2, 3
 EVENT_W = 5
 
@@ -528,6 +529,61 @@ async def random_start(dut):
     assert [u[2] for u in bench.updates if u[1] == 11] == [LINE_PENDING, LINE_READY]
     assert bench.events == {CNT_BUS_ERROR: 0, CNT_REFETCH: 2, CNT_META_ERROR: 0}, bench.events
     bench.check()
+
+
+@cocotb.test()
+async def refetch_reset_in_flight(dut):
+    """A reset in any state of a refetch leaves nothing of it behind. In the first cycle after the
+    reset a refetch of another slot and a fill of the refetched slot are taken, and both end as on
+    a fresh table, the refetch translating from the page tables as they are after the reset."""
+    vpn = 0x0A11CE000
+    slot, other = 20, 21
+    bench = Bench(dut, seed=44)
+    await bench.start()
+    points = (REFETCH_OWNER, REFETCH_LOOKUP, REFETCH_XLATE_WAIT, REFETCH_AR, REFETCH_DATA,
+              REFETCH_CLOSE)
+    for point, state in enumerate(points):
+        bench.map_page(vpn, 0x0313100 + point)
+        if state == REFETCH_XLATE_WAIT:
+            # A refetch has no recorded address of its own, so this one translates
+            bench.tlb_latency = (100, 100)
+            bench.refetch(other, (vpn << 5) | 1)
+        else:
+            if state == REFETCH_OWNER:
+                bench.axi_latency = (200, 200)
+            bench.allocate(slot, vpn << 5)
+            if state != REFETCH_OWNER:
+                await bench.settle()
+            if state == REFETCH_AR:
+                # The refetch waits behind another fill's AR that the memory does not take
+                bench.arready_chance = 0.0
+                bench.allocate(slot + 2, (vpn << 5) | 2)
+                while not int(dut.m_axi_arvalid.value):
+                    await RisingEdge(dut.clk)
+            if state == REFETCH_DATA:
+                bench.axi_latency = (100, 100)
+            if state == REFETCH_CLOSE:
+                # A bus error whose record the fault manager does not take
+                bench.bus_errors[bench.recorded[slot]] = (0, RESP_SLVERR)
+                bench.fault_ready_chance = 0.0
+            bench.refetch(slot, vpn << 5)
+        await wait_refetch(dut, state)
+        for _ in range(5 if state != REFETCH_LOOKUP else 0):
+            await RisingEdge(dut.clk)
+        assert int(dut.u_miss.u_unit.u_refetch.state_q.value) == state
+        bench.stop()
+
+        bench = Bench(dut, seed=50 + point)
+        bench.map_page(vpn, 0x0424200 + point)
+        bench.allocate(slot, vpn << 5)
+        bench.refetch(other, (vpn << 5) | 1)
+        await bench.start(clock=False, reset_cycles=0)
+        await bench.settle()
+        assert bench.refetch_taken_log[0][0] == 1 and bench.alloc_log[0][0] == 1
+        updates = sorted(u[1:3] for u in bench.updates)
+        assert updates == [(slot, LINE_READY), (other, LINE_PENDING), (other, LINE_READY)], (state, updates)
+        assert bench.events == {CNT_BUS_ERROR: 0, CNT_REFETCH: 1, CNT_META_ERROR: 0}, (state, bench.events)
+        bench.check()
 
 
 @cocotb.test()
