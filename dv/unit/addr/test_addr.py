@@ -4,6 +4,7 @@ import struct
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import addr_model as m
@@ -59,23 +60,33 @@ def make_quad(tex, lanes, mode_u=m.WRAP, mode_v=m.WRAP, null=0, status=0, tag=0)
 
 
 class Bench:
-    def __init__(self, dut, ready_chance=1.0, gap_chance=0.0, seed=1):
+    """Drives quads and collects sub-passes. Between quads the input holds the last quad,
+    unless idle gives the word to drive there in every cycle without a valid quad."""
+
+    def __init__(self, dut, ready_chance=1.0, gap_chance=0.0, seed=1, idle=None):
         self.dut = dut
         self.ready_chance = ready_chance
         self.gap_chance = gap_chance
         self.rng = random.Random(seed)
+        self.idle = idle
         self.subs = []
+        self.words = []
         self.cycles = 0
 
     async def start(self, clock=True):
+        # Reset goes low at once, ahead of the simulator's first evaluation, because an
+        # input that starts from a random value can give an edge there, and the checkers
+        # sample every edge with reset high
+        self.dut.rst_n.value = Immediate(0)
         if clock:
             cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
-        self.dut.rst_n.value = 0
         self.dut.quad_valid.value = 0
-        self.dut.quad_data.value = 0
+        self.dut.quad_data.value = self.idle() if self.idle else 0
         self.dut.sub_ready.value = 0
         for _ in range(RESET_CYCLES):
             await RisingEdge(self.dut.clk)
+            if self.idle:
+                self.dut.quad_data.value = self.idle()
         self.dut.rst_n.value = 1
 
     async def run(self, quads, limit=None):
@@ -91,19 +102,25 @@ class Bench:
             if current is None and pending and self.rng.random() >= self.gap_chance:
                 current = pending.pop(0)
                 self.dut.quad_data.value = m.pack(m.QUAD_LOD, current)
+            elif current is None and self.idle:
+                self.dut.quad_data.value = self.idle()
             self.dut.quad_valid.value = int(current is not None)
             await ReadOnly()
             if current is not None and read(self.dut.quad_ready):
                 accept_cycles.append(cycle)
                 current = None
             if read(self.dut.sub_valid) and read(self.dut.sub_ready):
-                sub = m.unpack(m.SUBPASS, read(self.dut.sub_data))
+                word = read(self.dut.sub_data)
+                sub = m.unpack(m.SUBPASS, word)
                 self.subs.append((cycle, sub))
+                self.words.append((cycle, word))
                 passes_seen += sub["mark"]["last_sub"]
             if passes_seen == len(expected) and not pending and current is None:
                 break
         await RisingEdge(self.dut.clk)
         self.dut.quad_valid.value = 0
+        if self.idle:
+            self.dut.quad_data.value = self.idle()
         assert passes_seen == len(expected), f"{passes_seen} passes out of {len(expected)} expected"
         self.cycles = cycle
         return check(expected, [s for _, s in self.subs]), accept_cycles
@@ -288,9 +305,7 @@ async def test_anisotropic_trilinear(dut):
     await run_quads(dut, quads, ready_chance=0.6, gap_chance=0.2, seed=6)
 
 
-@cocotb.test()
-async def test_split(dut):
-    """Footprints across the seam of odd wrapped levels and lanes far apart."""
+def split_quads():
     quads = []
     rng = random.Random(7)
     for width in (10, 9, 3, 24, 17):
@@ -303,7 +318,13 @@ async def test_split(dut):
     for _ in range(20):
         lanes = [make_lane(rng.random(), rng.random(), 1) for _ in range(4)]
         quads.append(make_quad(tex, lanes, m.WRAP, m.WRAP))
-    splits = await run_quads(dut, quads, ready_chance=0.8, seed=7)
+    return quads
+
+
+@cocotb.test()
+async def test_split(dut):
+    """Footprints across the seam of odd wrapped levels and lanes far apart."""
+    splits = await run_quads(dut, split_quads(), ready_chance=0.8, seed=7)
     assert splits > 10, "the split cases did not split"
 
 
@@ -407,3 +428,59 @@ async def test_throughput(dut):
     assert span == len(quads) - 1, f"{len(quads)} quads accepted over {span + 1} cycles"
     first, last = bench.subs[0][0], bench.subs[-1][0]
     assert last - first == len(quads) - 1, f"sub-passes over {last - first + 1} cycles"
+
+
+def with_unused(quad, fill):
+    """The quad with lane fields that no pass reads set by fill(width): every field of an
+    inactive lane but its active bit, and every lane field of a null quad. The active lanes
+    of an error quad keep theirs, because the input contract still holds for them."""
+    quad = m.unpack(m.QUAD_LOD, m.pack(m.QUAD_LOD, quad))
+    lane_bits = m.width_of(m.LANE_LOD)
+    for number, lane in enumerate(quad["lane"]):
+        if quad["null_quad"] or not lane["active"]:
+            unused = m.unpack(m.LANE_LOD, fill(lane_bits))
+            unused["active"] = unused["active"] if quad["null_quad"] else 0
+            quad["lane"][number] = unused
+    return quad
+
+
+@cocotb.test()
+async def test_unloaded_data(dut):
+    """Random idle input data and random unused lane fields leave every sub-pass unchanged.
+
+    Each stimulus runs once with zeros on the idle input and in the unused lane fields and
+    then once per seed with random bits there. Every run must match the model, and every
+    sub-pass must leave in the same cycle with the same bits as in the zero run.
+    """
+    width = m.width_of(m.QUAD_LOD)
+    rng = random.Random(14)
+    mixed = []
+    for n in range(60):
+        quad = random_quad(rng, n)
+        for lane in quad["lane"]:
+            lane["active"] &= int(rng.random() < 0.7)
+        quad["max_probes"] = max([lane["probes"] for lane in quad["lane"] if lane["active"]] or [1])
+        quad["id"]["lane_mask"] = sum(lane["active"] << i for i, lane in enumerate(quad["lane"]))
+        mixed.append(quad)
+    stimuli = (("split", split_quads(), 0.8, 0.0, 7), ("mixed", mixed, 0.7, 0.3, 15))
+    first = True
+    for name, quads, ready_chance, gap_chance, seed in stimuli:
+        runs = {}
+        for fill_seed in (None, 1, 2, 3, 4, 5):
+            if fill_seed is None:
+                fill = lambda bits: 0  # noqa: E731
+            else:
+                fill = random.Random(fill_seed).getrandbits
+            fill_quads = [with_unused(q, fill) for q in quads]
+            bench = Bench(dut, ready_chance, gap_chance, seed, idle=lambda fill=fill: fill(width))
+            await bench.start(clock=first)
+            first = False
+            await bench.run(fill_quads)
+            runs[fill_seed] = bench.words
+        for fill_seed, words in runs.items():
+            assert len(words) == len(runs[None]), f"{name}, seed {fill_seed}: {len(words)} sub-passes"
+            for number, ((cycle, word), (zero_cycle, zero_word)) in enumerate(zip(words, runs[None])):
+                assert cycle == zero_cycle, f"{name}, seed {fill_seed}: sub-pass {number} in cycle {cycle}"
+                assert word == zero_word, (f"{name}, seed {fill_seed}: sub-pass {number} differs in bits "
+                                           f"{word ^ zero_word:#x}")
+        dut._log.info(f"{name}: {len(quads)} quads, {len(runs[None])} sub-passes, equal in 6 runs")
