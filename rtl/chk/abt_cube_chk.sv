@@ -2,31 +2,36 @@
 module abt_cube_chk
   import abt_pkg::*;
 #(
-    parameter int unsigned COPIES = 1
+    parameter int unsigned COPIES = 1,
+    parameter int unsigned DELAY_PTR_W = 5
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    in_valid,
-    input logic                    in_ready,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         in_valid,
+    input logic                         in_ready,
     // Only the order fields of the input are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input quad_dsc_t               in_data,
+    input quad_dsc_t                    in_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    out_valid,
-    input logic                    out_ready,
-    input quad_face_t              out_data,
-    input logic                    entry_cube,
-    input logic                    long_busy,
-    input logic                    take_short,
-    input logic                    take_direct,
-    input logic                    entry_from_diff,
-    input logic                    short_busy,
-    input logic                    direct_exit,
-    input logic                    short_exit,
-    input logic                    long_exit,
-    input logic       [COPIES-1:0] advance,
-    input logic                    exit_cube_read,
-    input logic                    exit_cube
+    input logic                         out_valid,
+    input logic                         out_ready,
+    input quad_face_t                   out_data,
+    input logic                         entry_cube,
+    input logic                         long_busy,
+    input logic                         take_short,
+    input logic                         take_direct,
+    input logic                         entry_from_diff,
+    input logic                         short_busy,
+    input logic                         direct_exit,
+    input logic                         short_exit,
+    input logic                         long_exit,
+    input logic       [     COPIES-1:0] advance,
+    input logic                         exit_cube_read,
+    input logic                         exit_cube,
+    input logic                         delay_read,
+    input logic       [DELAY_PTR_W-1:0] delay_raddr,
+    input logic                         delay_write,
+    input logic       [DELAY_PTR_W-1:0] delay_waddr
 );
   localparam int unsigned DEPTH = 32;
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -38,6 +43,20 @@ module abt_cube_chk
   // The cube flag read from the delay RAM belongs to the quad it was written with
   a_exit_cube :
   assert property (@(posedge clk) disable iff (!rst_n) long_exit |-> exit_cube_read == exit_cube);
+
+  // No word of the delay RAM is read before it has been written after reset
+  logic [2**DELAY_PTR_W-1:0] delay_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay_written <= '0;
+    end else if (delay_write) begin
+      delay_written[delay_waddr] <= 1'b1;
+    end
+  end
+
+  a_delay_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) delay_read |-> delay_written[delay_raddr]);
 
   a_stall_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !in_ready |=> $stable(
@@ -183,7 +202,8 @@ module abt_cube_chk
 endmodule
 
 bind abt_cube abt_cube_chk #(
-    .COPIES(COPIES)
+    .COPIES(COPIES),
+    .DELAY_PTR_W(DELAY_PTR_W)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -204,5 +224,9 @@ bind abt_cube abt_cube_chk #(
     .long_exit(stage_valid[LATENCY-1]),
     .advance(advance),
     .exit_cube_read(delay_read.cube[0]),
-    .exit_cube((delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK))
+    .exit_cube((delay_out.tex.view == VIEW_CUBE) && !delay_out.null_quad && (delay_out.status == STATUS_OK)),
+    .delay_read(u_delay.read),
+    .delay_raddr(u_delay.raddr),
+    .delay_write(u_delay.write),
+    .delay_waddr(u_delay.waddr)
 );

@@ -84,6 +84,7 @@ module abt_cube
   quad_face_t [        DIFF_READY-1:0]                          band;
   quad_face_t                                                   band_merged;
   logic       [       DELAY_PTR_W-1:0]                          delay_write_ptr;
+  logic                                                         delay_primed;
   quad_face_t                                                   delay_out;
   delay_t                                                       delay_in;
   delay_t                                                       delay_read;
@@ -262,12 +263,17 @@ module abt_cube
 
   // The band waits for the cube lanes in a RAM from stage 3 to the exit. A read issued
   // with every advance returns the entry written DELAY_STAGES - 1 advances earlier, and
-  // the read data holds while the pipeline stalls.
+  // the read data holds while the pipeline stalls. Reads start only once that entry
+  // exists, so the first advances after reset read no word that was never written.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       delay_write_ptr <= '0;
+      delay_primed <= 1'b0;
     end else if (advance[CONTROL_COPY]) begin
       delay_write_ptr <= delay_write_ptr + 1'b1;
+      if (delay_write_ptr == DELAY_PTR_W'(DELAY_STAGES - 2)) begin
+        delay_primed <= 1'b1;
+      end
     end
   end
 
@@ -280,7 +286,7 @@ module abt_cube
       .WIDTH($bits(delay_t))
   ) u_delay (
       .clk  (clk),
-      .read (advance[RAM_COPY]),
+      .read (advance[RAM_COPY] && delay_primed),
       .raddr(delay_write_ptr - DELAY_PTR_W'(DELAY_STAGES - 1)),
       .rdata(delay_read),
       .write(advance[RAM_COPY]),

@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import layout
@@ -70,8 +71,9 @@ def describe(expected, actual, prefix=""):
 
 
 async def start(dut):
+    # Reset goes low at once, ahead of the first edge, which the checkers sample
+    dut.rst_n.value = Immediate(0)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    dut.rst_n.value = 0
     dut.in_valid.value = 0
     dut.in_data.value = 0
     dut.out_ready.value = 0
