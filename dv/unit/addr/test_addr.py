@@ -467,10 +467,7 @@ async def test_unloaded_data(dut):
     for name, quads, ready_chance, gap_chance, seed in stimuli:
         runs = {}
         for fill_seed in (None, 1, 2, 3, 4, 5):
-            if fill_seed is None:
-                fill = lambda bits: 0  # noqa: E731
-            else:
-                fill = random.Random(fill_seed).getrandbits
+            fill = random.Random(fill_seed).getrandbits if fill_seed else (lambda bits: 0)
             fill_quads = [with_unused(q, fill) for q in quads]
             bench = Bench(dut, ready_chance, gap_chance, seed, idle=lambda fill=fill: fill(width))
             await bench.start(clock=first)
