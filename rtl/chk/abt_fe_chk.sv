@@ -48,6 +48,17 @@ module abt_fe_chk
     input logic                                         read_bank_copy
 );
 
+  // Set at the first reset edge. An edge before it follows no reset, so the outputs
+  // checked after a reset edge are not yet defined there.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Beat order as the shader must send it
   logic [BEAT_W-1:0] next_beat;
 
@@ -82,7 +93,7 @@ module abt_fe_chk
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credit_pending <= 6'(WARP_SLOTS));
   a_credit_reset :
-  assert property (@(posedge clk) !rst_n |=> !req_credit);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> !req_credit);
 
   // Issue
   a_issue_accepted :

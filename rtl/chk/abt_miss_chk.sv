@@ -70,6 +70,17 @@ module abt_miss_chk
     input logic                                                  refetch_update_taken,
     input logic                                                  refetch_ar_want
 );
+
+  // Set at the first reset edge. An edge before it follows no reset, so the outputs
+  // checked after a reset edge are not yet defined there.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned REQUESTERS = 256;
   localparam logic [2:0] SIZE_64B = 3'd6;
@@ -234,7 +245,7 @@ module abt_miss_chk
   a_rready :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> rready);
   a_axi_reset :
-  assert property (@(posedge clk) !rst_n |=> (!arvalid && !rready));
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> (!arvalid && !rready));
   a_client_r_id :
   assert property (@(posedge clk) disable iff (!rst_n)
       client_r_valid |-> (client_r_id_top == 2'b11));

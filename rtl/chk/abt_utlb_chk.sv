@@ -18,6 +18,17 @@ module abt_utlb_chk
     input logic [WALK_ID_W-1:0] mmu_rsp_id,
     input logic                 inval_done
 );
+
+  // Set at the first reset edge. An edge before it follows no reset, so the outputs
+  // checked after a reset edge are not yet defined there.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
   localparam int unsigned REQUESTERS = 256;
 
   logic                  req_fire;
@@ -91,7 +102,7 @@ module abt_utlb_chk
   a_mmu_rsp_ready :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> mmu_rsp_ready);
   a_mmu_reset :
-  assert property (@(posedge clk) !rst_n |=> (!mmu_req_valid && !mmu_rsp_ready));
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> (!mmu_req_valid && !mmu_rsp_ready));
 
   // Invalidate
   a_inval_pulse :

@@ -1,6 +1,7 @@
 """Top-level environment: a pyuvm test and environment with agents, reference model, scoreboard and coverage."""
 import cocotb
 from cocotb.triggers import ClockCycles, Lock, RisingEdge
+from cocotb.handle import Immediate
 from pyuvm import (
     ConfigDB,
     ObjectionHandler,
@@ -150,7 +151,9 @@ class TmuEnv(uvm_env):
 
     async def start(self, enable=True):
         dut = self.dut
-        dut.rst_n.value = 0
+        # Reset is applied at once, before the clock starts. A deposit would wait for the
+        # first edge, which would then run on the random start values of unreset flops.
+        dut.rst_n.value = Immediate(0)
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
             getattr(dut, name).value = 0
         await start_clock(dut)
