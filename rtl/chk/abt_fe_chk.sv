@@ -59,6 +59,21 @@ module abt_fe_chk
     end
   end
 
+  // A reset edge clears the credit output. Verilator can run the flops once at time zero from
+  // their random starting values, as if the clock had risen, so that edge is not taken as a
+  // reset edge. The check is an immediate assertion, so that it reads the flag and the
+  // outputs as the edge finds them.
+  /* verilator lint_off PROCASSINIT */
+  logic after_reset_edge = 1'b0;
+
+  always_ff @(posedge clk) begin
+    after_reset_edge <= !rst_n && ($time != 0);
+    if (after_reset_edge) begin
+      a_credit_reset : assert (!req_credit);
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
   // Same warp id in an older live slot
   function automatic logic older_same_id(input logic [WARP_SLOT_W-1:0] slot);
     logic found;
@@ -81,8 +96,6 @@ module abt_fe_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(oldest));
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credit_pending <= 6'(WARP_SLOTS));
-  a_credit_reset :
-  assert property (@(posedge clk) !rst_n |=> !req_credit);
 
   // Issue
   a_issue_accepted :

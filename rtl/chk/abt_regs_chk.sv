@@ -24,9 +24,23 @@ module abt_regs_chk
     input logic [ERR_COUNTERS-1:0][           31:0] counter
 );
 
+  // A reset edge clears the APB outputs and irq. Verilator can run the flops once at time zero from
+  // their random starting values, as if the clock had risen, so that edge is not taken as a
+  // reset edge. The check is an immediate assertion, so that it reads the flag and the
+  // outputs as the edge finds them.
+  /* verilator lint_off PROCASSINIT */
+  logic after_reset_edge = 1'b0;
+
+  always_ff @(posedge clk) begin
+    after_reset_edge <= !rst_n && ($time != 0);
+    if (after_reset_edge) begin
+      a_reset_outputs : assert (!pready && !pslverr && (prdata == '0));
+      a_irq_reset : assert (!irq);
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
   // APB timing
-  a_reset_outputs :
-  assert property (@(posedge clk) !rst_n |=> (!pready && !pslverr && (prdata == '0)));
   a_ready_out_of_reset :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> pready);
   a_access_after_setup :
@@ -71,9 +85,6 @@ module abt_regs_chk
         err_sum[index]
     ))));
   end
-
-  a_irq_reset :
-  assert property (@(posedge clk) !rst_n |=> !irq);
 
 endmodule
 
