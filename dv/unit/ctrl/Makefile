@@ -41,7 +41,12 @@ VERILOG_SOURCES = \
 	$(REPO)/syn/flat/abt_fault_flat.sv \
 	$(CURDIR)/abt_ctrl_tb.sv
 
-EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --public-flat-rw
+EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --public-flat-rw --x-assign unique --x-initial unique
+# Registers and RAM words without a reset start from random values of their own seed
+RESET_SEED ?= $(COCOTB_RANDOM_SEED)
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RESET_SEED)
+# A change of options here rebuilds the model
+CUSTOM_COMPILE_DEPS += $(CURDIR)/Makefile
 SIM_BUILD ?= $(REPO)/build/unit/ctrl
 
 COCOTB_CONFIG := $(shell command -v cocotb-config 2>/dev/null || echo $(REPO)/build/venv/bin/cocotb-config)

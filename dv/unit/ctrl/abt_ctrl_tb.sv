@@ -151,6 +151,20 @@ module abt_ctrl_tb
     output logic [  ERR_COUNTERS*EVENT_W-1:0] mgr_err
 );
 
+  // The simulator can evaluate the flops and assertions once at time zero, from random starting
+  // values that include the clock and reset inputs, as if the clock had risen. The units see
+  // reset at that evaluation, so that it acts as a reset edge and no assertion checks it.
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && started;
+
   // Assertions are paused while a test preloads a counter through the hierarchy
   always @(assert_off) begin
     if (assert_off) begin
@@ -189,7 +203,7 @@ module abt_ctrl_tb
   // The front end does not wait for a texel invalidate, so fe_texel_pending is left open
   abt_fe_flat u_fe (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .req_valid(req_valid),
       .req_warp_id(req_warp_id),
       .req_beat(req_beat),
@@ -241,7 +255,7 @@ module abt_ctrl_tb
 
   abt_regs_flat u_regs (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -308,7 +322,7 @@ module abt_ctrl_tb
 
   abt_ret_flat u_ret (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .result_in_valid(result_valid),
       .result_in_data(result),
       .result_in_ready(result_ready),
@@ -333,7 +347,7 @@ module abt_ctrl_tb
 
   abt_fault_flat u_fault (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .done_desc_error(done_desc_error),
       .fault_valid(ret_fault_valid),
       .fault_id(fault_id),

@@ -4,7 +4,9 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
+
+from bench_inputs import zero_inputs
 
 WARP_SLOTS = 32
 BEATS = 8
@@ -73,20 +75,13 @@ class FeEnv:
 
     async def reset(self):
         dut = self.dut
-        for name in ("assert_off", "req_valid", "req_warp_id", "req_beat", "req_op", "req_desc_index",
-                     "req_samp_index", "req_lane_mask", "req_coord_s", "req_coord_t",
-                     "req_coord_r", "req_lod", "req_grad", "done_valid", "done_slot",
-                     "done_beat", "done_dropped", "hold_valid", "hold_slot", "hold_beat",
-                     "cmd_valid", "cmd", "cmd_slot", "fe_enable", "fe_texel_pending",
-                     "fe_desc_pending", "psel", "penable", "pwrite", "paddr", "pwdata",
-                     "fq_head_valid", "fq_head", "fq_count", "fq_overflow", "fq_park_valid",
-                     "fq_park_warp_slot", "fq_park_warp_id", "fq_park_beat", "fq_park_va",
-                     "regs_quiet", "regs_warps_idle", "regs_desc_busy", "tlb_inval_done", "texel_inval_done", "desc_inval_done",
-                     "err_event", "perf_event"):
-            getattr(dut, name).value = 0
+        zero_inputs(dut)
         dut.quad_ready.value = 1
         dut.fe_fault_ready.value = 1
         dut.rst_n.value = 0
+        dut.clk.value = 0
+        # Reset and a low clock come before the clock starts, so that its first edge rises and sees reset
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for _ in range(5):
             await FallingEdge(dut.clk)
@@ -137,6 +132,7 @@ class FeEnv:
             dut.req_valid.value = 0
             if self.beats:
                 beat = self.beats.popleft()
+                beat["cycle"] = self.cycle
                 dut.req_valid.value = 1
                 dut.req_warp_id.value = beat["warp_id"]
                 dut.req_beat.value = beat["beat"]
@@ -600,3 +596,41 @@ async def request_ram_errors_wait_for_records(dut):
     assert [quad["beat"] for quad in bad] == [0, 2, 4], bad
     assert env.dbe_events == 3
     assert env.faults == [FAULT_DATA] * 3, f"records {env.faults} for three DATA_ERROR beats"
+
+
+@cocotb.test()
+async def cancel_before_arrival(dut):
+    """CANCEL of a warp held before its last beats have arrived: the beats that are there issue at once as null
+    XLATE_FAULT quads, and each later beat only after it arrives, with its own warp id and lane mask."""
+    env = FeEnv(dut, seed=13)
+    await env.reset()
+    await env.tick(40)
+    dut.fe_enable.value = 1
+    beats = env.send_warp(22)
+    head = [env.beats.popleft() for _ in range(4)]
+    tail = list(env.beats)
+    env.beats.clear()
+    env.beats.extend(head)
+    await env.wait_issued(4)
+    slot = env.issued[0]["slot"]
+    env.dones.extend([(slot, 0, False), (slot, 1, False)])
+    env.hold = (slot, 2)
+    await env.tick(1)
+    env.dones.extend([(slot, 2, True), (slot, 3, True)])
+    await env.tick(10)
+    credits = env.credits
+    env.command = (CMD_CANCEL, slot)
+    await env.tick(20)
+    assert len(env.issued) == 6, f"{len(env.issued) - 4} cancelled quads issued with two beats there"
+    env.beats.extend(tail)
+    await env.wait_issued(10)
+    for quad, beat in zip(env.issued[4:], beats[2:]):
+        assert quad["slot"] == slot and quad["beat"] == beat["beat"]
+        assert quad["warp_id"] == beat["warp_id"] and quad["mask"] == beat["mask"]
+        assert quad["null"] == 1 and quad["status"] == STATUS_XLATE_FAULT
+        assert quad["cycle"] > beat["cycle"], f"beat {beat['beat']} issued before it arrived"
+    for beat in range(2, BEATS):
+        env.dones.append((slot, beat, False))
+    await env.tick(BEATS + 4)
+    assert env.credits == credits + 1
+    assert env.dbe_events == 0 and not env.faults

@@ -3,8 +3,10 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
+
+from bench_inputs import zero_inputs
 
 ID = 0x000
 CTRL = 0x004
@@ -103,18 +105,11 @@ class PulseCounter:
 
 
 async def setup(dut):
-    for name in ("assert_off", "req_valid", "req_warp_id", "req_beat", "req_op", "req_desc_index",
-                 "req_samp_index", "req_lane_mask", "req_coord_s", "req_coord_t", "req_coord_r",
-                 "req_lod", "req_grad", "quad_ready", "fe_fault_ready", "done_valid", "done_slot",
-                 "done_beat", "done_dropped", "hold_valid", "hold_slot", "hold_beat", "cmd_valid",
-                 "cmd", "cmd_slot", "fe_enable", "fe_texel_pending", "fe_desc_pending", "psel",
-                 "penable", "pwrite", "paddr", "pwdata", "fq_head_valid", "fq_head", "fq_count",
-                 "fq_overflow", "fq_park_valid", "fq_park_warp_slot", "fq_park_warp_id",
-                 "fq_park_beat", "fq_park_va", "regs_quiet", "regs_warps_idle", "regs_desc_busy", "tlb_inval_done",
-                 "texel_inval_done", "desc_inval_done", "err_event",
-                 "perf_event"):
-        getattr(dut, name).value = 0
+    zero_inputs(dut)
     dut.rst_n.value = 0
+    dut.clk.value = 0
+    # Reset and a low clock come before the clock starts, so that its first edge rises and sees reset
+    await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)

@@ -4,7 +4,9 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+from bench_inputs import zero_inputs
 
 STATUS_OK = 0
 STATUS_DESC_ERROR = 1
@@ -73,14 +75,11 @@ class RetEnv:
 
     async def reset(self):
         dut = self.dut
-        for name in ("assert_off", "result_valid", "result_slot", "result_beat", "result_warp_id",
-                     "result_lane_mask", "result_status", "result_xlate_fault", "result_fault_va",
-                     "result_data", "res_credit", "mgr_idle", "rec_valid", "rec_data", "mgr_pop",
-                     "mgr_clear_overflow", "mgr_cmd_in_valid", "mgr_cmd_in", "mgr_cmd_in_park_slot",
-                     "quad_ready", "psel", "penable", "req_valid", "done_valid", "hold_valid",
-                     "cmd_valid"):
-            getattr(dut, name).value = 0
+        zero_inputs(dut)
         dut.rst_n.value = 0
+        dut.clk.value = 0
+        # Reset and a low clock come before the clock starts, so that its first edge rises and sees reset
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for _ in range(4):
             await FallingEdge(dut.clk)

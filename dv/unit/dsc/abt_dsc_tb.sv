@@ -45,6 +45,21 @@ module abt_dsc_tb
     output logic [$bits(fault_rec_t)-1:0] fault_data,
     output logic [$bits(err_count_t)-1:0] err_event
 );
+
+  // The simulator can evaluate the flops and assertions once at time zero, from random starting
+  // values that include the clock and reset inputs, as if the clock had risen. The units see
+  // reset at that evaluation, so that it acts as a reset edge and no assertion checks it.
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && started;
+
   cfg_t cfg;
 
   always_comb begin
@@ -57,7 +72,7 @@ module abt_dsc_tb
 
   abt_dsc_flat u_dsc (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .quad_in_valid(in_valid),
       .quad_in_data(in_data),
       .quad_in_ready(in_ready),

@@ -225,7 +225,7 @@ def pack_request(quad):
 
 async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit, flips=False, border_errors=False,
               inval_at=None, latency=(2, 20), bad_share=12, inval_every=None, stats=None, hints=None,
-              stray_hints=0.0, meta_flips=None, rewrite_at=None, quads_at=None, cycles=None):
+              stray_hints=0.0, meta_flips=None, rewrite_at=None, quads_at=None, cycles=None, configure_after=None):
     """Runs count quads through the cache and checks every result and record against the tables.
 
     hints: prefetch hints run up to this many quads ahead of the quad offered at the input.
@@ -233,9 +233,10 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
     meta_flips: "tag" flips tag, valid and parity bits; "pin" puts single and double errors into pin words.
     rewrite_at: at this quad, hints start fetches, the tables are rewritten and the cache is invalidated
     while those fetches are in flight; later quads must see the new tables.
+    configure_after: the bases and counts keep their reset value of zero for this many cycles after reset,
+    while only hints come, and are then written bases first as software does before it sets CTRL.ENABLE.
     """
     rng = random.Random(seed)
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     tables = Tables(rng, desc_count, samp_count, bad_share)
     new_tables = None
     stats = {} if stats is None else stats
@@ -244,11 +245,16 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
     for name in ("in_valid", "out_ready", "ar_ready", "r_valid", "unpin_valid", "desc_inval_go", "fault_ready",
                  "border_error_valid", "border_error_record", "pf_valid"):
         getattr(dut, name).value = 0
-    dut.desc_base.value = DESC_BASE
-    dut.samp_base.value = SAMP_BASE
-    dut.desc_count.value = desc_count
-    dut.samp_count.value = samp_count
+    configured = configure_after is None
+    dut.desc_base.value = DESC_BASE if configured else 0
+    dut.samp_base.value = SAMP_BASE if configured else 0
+    dut.desc_count.value = desc_count if configured else 0
+    dut.samp_count.value = samp_count if configured else 0
     dut.rst_n.value = 0
+    dut.clk.value = 0
+    # Reset and a low clock come before the clock starts, so that its first edge rises and sees reset
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for _ in range(4):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -273,7 +279,18 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
     border_records = []
     results = []
     faults = []
-    state = {"done": False, "pause": False, "sent": 0, "tables": tables, "pending": []}
+    state = {"done": False, "pause": False, "sent": 0, "tables": tables, "pending": [], "configured": configured}
+
+    async def configure():
+        """Writes the bases and then the counts, an APB write every few cycles, as the registers take them."""
+        for _ in range(configure_after):
+            await RisingEdge(dut.clk)
+        for handle, value in ((dut.desc_base, DESC_BASE), (dut.samp_base, SAMP_BASE),
+                              (dut.desc_count, desc_count), (dut.samp_count, samp_count)):
+            handle.value = value
+            for _ in range(rng.randrange(3, 40)):
+                await RisingEdge(dut.clk)
+        state["configured"] = True
 
     async def invalidate_when_quiet(before_go=None):
         """Acts as the registers do: issue stops, the block drains, go, and issue waits for done."""
@@ -301,7 +318,7 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
         index = 0
         while index < len(quads):
             await RisingEdge(dut.clk)
-            if state["pause"]:
+            if state["pause"] or not state["configured"]:
                 dut.in_valid.value = 0
                 continue
             if index == inval_at and not stats["invalidates"]:
@@ -394,6 +411,10 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
             for item in pending:
                 item[0] -= 1
             await ReadOnly()
+            # With both counts zero every hint is out of range, and nothing may count an error
+            if not state["configured"]:
+                assert dut.ar_valid.value == 0, "fetch before the counts were written"
+                assert int(dut.err_event.value) == 0, f"event {int(dut.err_event.value):#x} before the first quad"
             if dut.ar_valid.value == 1 and dut.ar_ready.value == 1:
                 arid = int(dut.ar_id.value)
                 address = int(dut.ar_addr.value)
@@ -496,12 +517,14 @@ async def run(dut, seed, count, desc_count, samp_count, index_range, hold_limit,
 
     if inval_every:
         cocotb.start_soon(invalidator())
+    if not configured:
+        cocotb.start_soon(configure())
     cocotb.start_soon(drive())
     cocotb.start_soon(memory())
     cocotb.start_soon(unpinner())
     cocotb.start_soon(upsets())
     cocotb.start_soon(hinter())
-    for _ in range(cycles or count * 60 + 5000):
+    for _ in range(cycles or count * 60 + 5000 + (configure_after or 0)):
         await RisingEdge(dut.clk)
         ready = rng.random() < 0.8
         fault_ready = rng.random() < 0.7
@@ -685,7 +708,6 @@ async def many_metadata_errors_in_one_cycle(dut):
     """Every bad tag entry and every newly unreadable pin count of one cycle is counted, even past what one
     cycle's event field holds: 70 tag parity errors count DESC_PARITY 70 times and 40 double errors in pin
     words count META_ERROR 40 times."""
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("in_valid", "out_ready", "ar_ready", "r_valid", "unpin_valid", "desc_inval_go", "fault_ready",
                  "border_error_valid", "border_error_record", "pf_valid"):
         getattr(dut, name).value = 0
@@ -694,6 +716,9 @@ async def many_metadata_errors_in_one_cycle(dut):
     dut.desc_count.value = 64
     dut.samp_count.value = 64
     dut.rst_n.value = 0
+    dut.clk.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for _ in range(4):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -725,3 +750,15 @@ async def many_metadata_errors_in_one_cycle(dut):
         meta.desc_pin_q[entry].value = word ^ (0b11 << 9)
     await count_events(20)
     assert totals[CNT_META_ERROR] == 40, f"META_ERROR counted {totals[CNT_META_ERROR]} of 40 unreadable counts"
+
+
+@cocotb.test()
+async def block_enable_sequence(dut):
+    """The bases and counts start at zero after reset, as in the block, and hints come before they are written:
+    no fetch starts and no error counts until both counts are set. The first quads then meet payload RAM words,
+    level sums and pin words that this simulation has not loaded before, and every result must be right."""
+    stats = {}
+    fetches = await run(dut, 144, 300, 40, 30, (44, 34), 20, stats=stats, hints=6, stray_hints=0.1,
+                        configure_after=300)
+    assert stats["hints"] > 30, stats
+    assert len(fetches) >= 40, f"{len(fetches)} fetches"
