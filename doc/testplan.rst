@@ -879,6 +879,37 @@ cases check only that their counter moved, because the number of lookups or
 entries that meet the bad word depends on timing that the specification
 leaves open.
 
+Random initial values
+=====================
+
+Flops and RAM words without a reset start from random values. The top level
+and the unit benches of the texel cache, the descriptor cache and the control
+units are built with ``--x-initial unique`` and ``--x-assign unique`` and run
+with ``+verilator+rand+reset+2`` and a seed (in the ``dsc`` and ``ctrl``
+Makefiles ``RESET_SEED``, which is the cocotb seed unless it is set). A bench that fed an unwritten
+RAM word or an unloaded register into a control signal or a valid output would
+then see a wrong result, a false parity or ECC error or a checker failure.
+
+The values are drawn once, at time zero. A unit bench runs all its tests in
+one simulation, so only its first test starts from them and every later test
+starts from what the earlier ones left. ``dv/run.py`` therefore runs the tests
+listed in ``FRESH_RUNS`` again, each alone in a simulation of its own, under
+reset seeds 1, 2 and 3. Such a case is named
+``unit:<bench>:<test>/reset_seed=<n>``. The tests are the ones that meet the
+state the units must load before they read it: the request RAM and slot
+state under hold, replay and cancel before all beats have arrived, request RAM
+errors, the park state of the fault manager, and the payload RAMs, level sums
+and pin counts of the descriptor cache on the first quads after the block's
+configuration sequence.
+
+Verilator can evaluate the flops once at time zero from their random values,
+as if the clock had risen, with a random value on ``rst_n``. The bench tops of
+``dsc`` and ``ctrl`` therefore hold the units' reset at that evaluation
+(``unit_rst_n``), and every test drives every valid and control input of its
+bench and applies reset and a low clock before the clock starts. The reset
+rules in the checkers of the front end and the registers ignore an edge at
+time zero.
+
 Specification checks
 ====================
 
@@ -1002,9 +1033,11 @@ The runner adds lines of its own when a job fails as a whole:
 ``top:build`` when the top level does not build, ``unit:<bench>:make`` or
 ``unit:<bench>:results`` when a bench's make fails or leaves no results, and
 ``top:<module>.<test>`` when the simulation of one case of a module that runs
-one simulation per case stops early or does not run. ``make gatesim`` prints its cases as
-``gate:<module>:<test>``. The suite holds 339 cases, 178 at the top level and
-161 in the unit benches. ``make gatesim`` runs
+one simulation per case stops early or does not run. A unit bench case that
+also runs alone under a reset seed (see Random initial values) is named
+``unit:<bench>:<test>/reset_seed=<n>``. ``make gatesim`` prints its cases as
+``gate:<module>:<test>``. The suite holds 356 cases, 178 at the top level and
+178 in the unit benches, 15 of those the runs under reset seeds. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB
 bench, five of the descriptor cache's and six of the addressing unit's.
@@ -1814,6 +1847,10 @@ document, the index names that section.
    * - ``unit:ctrl:cancel_issues_null``
      - CANCEL issues the rest of the warp as null XLATE_FAULT quads
      - Fault parking and replay
+   * - ``unit:ctrl:cancel_before_arrival``
+     - CANCEL of a warp whose last beats have not arrived issues each of them
+       only after it arrives, with its own warp id and lane mask
+     - Fault parking and replay
    * - ``unit:ctrl:invalidate_stops_issue``
      - A descriptor invalidate holds issue and a texel invalidate does not
      - Control port and registers
@@ -1944,6 +1981,11 @@ document, the index names that section.
    * - ``unit:dsc:many_metadata_errors_in_one_cycle``
      - 70 tag errors and 40 pin-count errors of one cycle are all counted
      - Descriptor cache metadata, Control port and registers
+   * - ``unit:dsc:block_enable_sequence``
+     - Bases and counts zero after reset with hints arriving: no fetch and no
+       event until both counts are written, then every result right from
+       payload RAM words, level sums and pin counts not loaded before
+     - Control port and registers
 
 .. list-table:: Unit bench ``filter``
    :header-rows: 1

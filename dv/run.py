@@ -90,6 +90,15 @@ MEASURED_SECONDS = {
 # Modules run as one simulation per test function, because one module would be the longest job
 SPLIT_MODULES = ("test_ecc_rate", "test_memory", "test_model_cases", "test_parity", "test_perf", "test_refetch_timing",
                  "test_soak", "test_update_window")
+# Tests of a unit bench that also run alone under each reset seed listed. Flops and RAM words without
+# a reset start from random values only at time zero, so only the first test of a simulation sees
+# them, and these tests each get simulations of their own.
+FRESH_RUNS = {
+    "ctrl": (("test_fe.hold_before_arrival", "test_fe.cancel_before_arrival",
+              "test_fe.request_ram_errors_wait_for_records", "test_retfault.fault_parks_warp"), (1, 2, 3)),
+    "dsc": (("test_dsc.block_enable_sequence",), (1, 2, 3)),
+}
+FRESH_SECONDS = 20
 # A module or bench that has not been timed yet is taken as a long one, so that it starts early
 DEFAULT_MODULE_SECONDS = 300
 DEFAULT_UNIT_SECONDS = 120
@@ -325,30 +334,55 @@ def add_unit(scheduler, build, selected, coverage=False):
     benches = sorted(p for p in UNIT.iterdir() if (p / "Makefile").exists())
     benches = [b for b in benches if not selected or any(s in b.name for s in selected)]
 
-    def run_bench(bench):
-        xml = build / f"unit_{bench.name}.xml"
+    def make_bench(bench, stem, label, extra_env, coverage_file):
+        xml = build / f"{stem}.xml"
         xml.unlink(missing_ok=True)
         sim_build = build / f"unit_{bench.name}"
-        env = dict(os.environ, COCOTB_RESULTS_FILE=str(xml), SIM_BUILD=str(sim_build))
+        env = dict(os.environ, COCOTB_RESULTS_FILE=str(xml), SIM_BUILD=str(sim_build), **extra_env)
         env["PATH"] = f"{Path(sys.executable).parent}:{env['PATH']}"
         if coverage:
             # The bench Makefiles add their own options to these
             env["EXTRA_ARGS"] = f"{env.get('EXTRA_ARGS', '')} --coverage-line".strip()
-            env["PLUSARGS"] = f"{env.get('PLUSARGS', '')} +verilator+coverage+file+{sim_build / COVERAGE_DATA}".strip()
-            (sim_build / COVERAGE_DATA).unlink(missing_ok=True)
-        log = build / f"unit_{bench.name}.log"
+            env["PLUSARGS"] = f"{env.get('PLUSARGS', '')} +verilator+coverage+file+{sim_build / coverage_file}".strip()
+            (sim_build / coverage_file).parent.mkdir(parents=True, exist_ok=True)
+            (sim_build / coverage_file).unlink(missing_ok=True)
+        log = build / f"{stem}.log"
         with open(log, "w") as handle:
             status = subprocess.run(["make", "-C", str(bench)], env=env, stdout=handle, stderr=subprocess.STDOUT)
-        result = parse_results(xml, f"unit:{bench.name}")
+        result = parse_results(xml, label)
         if status.returncode != 0 and all(ok for _, ok, _ in result):
-            result.append((f"unit:{bench.name}:make", False, f"exit {status.returncode}, see {log.name}"))
+            result.append((f"{label}:make", False, f"exit {status.returncode}, see {log.name}"))
         return result
 
+    def fresh_runs(bench):
+        tests, seeds = FRESH_RUNS.get(bench.name, ((), ()))
+        return [(test, seed) for test in tests for seed in seeds]
+
+    def run_fresh(bench, test, seed):
+        module, name = test.split(".")
+        result = make_bench(bench, f"unit_{bench.name}_{name}_seed{seed}", f"unit:{bench.name}",
+                            {"COCOTB_TEST_FILTER": rf"^{module}\.{name}$", "RESET_SEED": str(seed)},
+                            Path(f"{name}_seed{seed}") / COVERAGE_DATA)
+        # Named as cocotb names a parametrized case, so that the main run's case keeps its name
+        return [(f"{case}/reset_seed={seed}", ok, note) for case, ok, note in result]
+
+    def run_bench(bench):
+        result = make_bench(bench, f"unit_{bench.name}", f"unit:{bench.name}", {}, COVERAGE_DATA)
+        # The single-test runs reuse the model, so they start only once it has built and run
+        if (build / f"unit_{bench.name}.xml").exists():
+            for test, seed in fresh_runs(bench):
+                scheduler.add(f"unit:{bench.name}:{test}/reset_seed={seed}", FRESH_SECONDS,
+                              lambda b=bench, t=test, s=seed: run_fresh(b, t, s))
+        return result
+
+    keys = []
     for bench in benches:
         # Their results files time the simulation alone, while the build takes most of a bench's time
         weight = MEASURED_SECONDS.get(f"unit:{bench.name}", DEFAULT_UNIT_SECONDS)
         scheduler.add(f"unit:{bench.name}", weight, lambda b=bench: run_bench(b))
-    return [f"unit:{bench.name}" for bench in benches]
+        keys.append(f"unit:{bench.name}")
+        keys += [f"unit:{bench.name}:{test}/reset_seed={seed}" for test, seed in fresh_runs(bench)]
+    return keys
 
 
 def main():
