@@ -898,9 +898,9 @@ reset seeds 1, 2 and 3. Such a case is named
 ``unit:<bench>:<test>/reset_seed=<n>``. The tests are the ones that meet the
 state the units must load before they read it: the request RAM and slot
 state under hold, replay and cancel before all beats have arrived, request RAM
-errors, the park state of the fault manager, and the payload RAMs, level sums
-and pin counts of the descriptor cache on the first quads after the block's
-configuration sequence.
+errors, the result skid and credits, the park state of the fault manager, the
+register reset values, and the payload RAMs, level sums and pin counts of the
+descriptor cache on the first quads after the block's configuration sequence.
 
 Verilator can evaluate the flops once at time zero from their random values,
 as if the clock had risen, with a random value on ``rst_n``. The bench tops of
@@ -1036,8 +1036,8 @@ The runner adds lines of its own when a job fails as a whole:
 one simulation per case stops early or does not run. A unit bench case that
 also runs alone under a reset seed (see Random initial values) is named
 ``unit:<bench>:<test>/reset_seed=<n>``. ``make gatesim`` prints its cases as
-``gate:<module>:<test>``. The suite holds 356 cases, 178 at the top level and
-178 in the unit benches, 15 of those the runs under reset seeds. ``make gatesim`` runs
+``gate:<module>:<test>``. The suite holds 362 cases, 178 at the top level and
+184 in the unit benches, 21 of those the runs under reset seeds. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB
 bench, five of the descriptor cache's and six of the addressing unit's.

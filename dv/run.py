@@ -95,7 +95,8 @@ SPLIT_MODULES = ("test_ecc_rate", "test_memory", "test_model_cases", "test_parit
 # them, and these tests each get simulations of their own.
 FRESH_RUNS = {
     "ctrl": (("test_fe.hold_before_arrival", "test_fe.cancel_before_arrival",
-              "test_fe.request_ram_errors_wait_for_records", "test_retfault.fault_parks_warp"), (1, 2, 3)),
+              "test_fe.request_ram_errors_wait_for_records", "test_retfault.results_wait_for_credits",
+              "test_retfault.fault_parks_warp", "test_regs.reset_values"), (1, 2, 3)),
     "dsc": (("test_dsc.block_enable_sequence",), (1, 2, 3)),
 }
 FRESH_SECONDS = 20
