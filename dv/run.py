@@ -100,10 +100,13 @@ SEED_RUNS = {"test_idle_inputs": 4}
 # a reset start from random values only at time zero, so only the first test of a simulation sees
 # them, and these tests each get simulations of their own.
 FRESH_RUNS = {
+    "addr": (("test_addr.test_unloaded_data",), (1, 2)),
     "ctrl": (("test_fe.hold_before_arrival", "test_fe.cancel_before_arrival",
               "test_fe.request_ram_errors_wait_for_records", "test_retfault.results_wait_for_credits",
               "test_retfault.fault_parks_warp", "test_regs.reset_values"), (1, 2, 3)),
     "dsc": (("test_dsc.block_enable_sequence",), (1, 2, 3)),
+    "miss": (("test_miss.random_start",), (1, 2, 3, 4)),
+    "utlb": (("test_utlb.random_start",), (1, 2, 3, 4)),
 }
 FRESH_SECONDS = 20
 # A module or bench that has not been timed yet is taken as a long one, so that it starts early

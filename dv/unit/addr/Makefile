@@ -28,7 +28,8 @@ COCOTB_RANDOM_SEED ?= 20261221
 export COCOTB_RANDOM_SEED
 EXTRA_ARGS += --assert -O2 --x-assign unique --x-initial unique
 # Registers without a reset start from random values
-PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(COCOTB_RANDOM_SEED)
+RESET_SEED ?= $(COCOTB_RANDOM_SEED)
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RESET_SEED)
 SIM_BUILD ?= $(REPO)/build/unit/addr
 COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
 

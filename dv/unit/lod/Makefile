@@ -10,7 +10,8 @@ export COCOTB_RANDOM_SEED
 VERILOG_SOURCES = $(addprefix $(ROOT)/,$(shell grep -v '^\#' $(CURDIR)/sources.f)) $(CURDIR)/abt_lod_tb.sv
 EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --x-assign unique --x-initial unique
 # Registers without a reset start from random values
-PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(COCOTB_RANDOM_SEED)
+RESET_SEED ?= $(COCOTB_RANDOM_SEED)
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RESET_SEED)
 
 # Take cocotb from the project's virtual environment when it is not on the path
 COCOTB_CONFIG := $(shell command -v cocotb-config 2>/dev/null || echo $(ROOT)/build/venv/bin/cocotb-config)

@@ -9,11 +9,12 @@ export COCOTB_RANDOM_SEED
 
 VERILOG_SOURCES = $(addprefix $(ROOT)/,$(shell grep -v '^\#' $(CURDIR)/sources.f)) $(CURDIR)/abt_utlb_tb.sv
 EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --public-flat-rw --x-assign unique --x-initial unique
-# Registers without a reset start from random values
-PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(COCOTB_RANDOM_SEED)
-START_CASE = random_start
+# Registers and RAM words without a reset start from random values of their own seed
+RESET_SEED ?= $(COCOTB_RANDOM_SEED)
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RESET_SEED)
+# A change of options here rebuilds the model
+CUSTOM_COMPILE_DEPS += $(CURDIR)/Makefile
 
 # Take cocotb from the project's virtual environment when it is not on the path
 COCOTB_CONFIG := $(shell command -v cocotb-config 2>/dev/null || echo $(ROOT)/build/venv/bin/cocotb-config)
 include $(shell $(COCOTB_CONFIG) --makefiles)/Makefile.sim
-include $(ROOT)/dv/unit/start_seeds.mk
