@@ -5,6 +5,7 @@ import ast
 import copy
 import heapq
 import os
+import re
 import subprocess
 import sys
 import threading
@@ -93,6 +94,15 @@ SPLIT_MODULES = ("test_ecc_rate", "test_memory", "test_model_cases", "test_parit
 # A module or bench that has not been timed yet is taken as a long one, so that it starts early
 DEFAULT_MODULE_SECONDS = 300
 DEFAULT_UNIT_SECONDS = 120
+# Unit tests that run once more each in a simulation of its own under these seeds of the random
+# initial values. In one simulation only the first test starts from unreset flops and RAM words
+# that nothing wrote, so these runs put the tests that reach most of such state first.
+RANDOM_START_SEEDS = (3, 5, 7)
+RANDOM_START_TESTS = {
+    "cache": ("random_traffic", "random_errors", "miss_table_random_errors", "corner_texel_shares_bank",
+              "fifo_payload_error_with_line_errors", "invalidates_under_traffic"),
+    "filter": ("status_and_null", "bilinear_border", "cube_corners", "border_parity"),
+}
 # C++ optimization of the top level's hot code. GCC at Verilator's default -Os spent
 # 296 s on one 1.6 MB file of input logic that -O1 compiles in 5 s.
 TOP_OPT_FAST = "-O1"
@@ -342,6 +352,42 @@ def add_unit(scheduler, build, selected, coverage=False):
         result = parse_results(xml, f"unit:{bench.name}")
         if status.returncode != 0 and all(ok for _, ok, _ in result):
             result.append((f"unit:{bench.name}:make", False, f"exit {status.returncode}, see {log.name}"))
+        if RANDOM_START_TESTS.get(bench.name):
+            if (sim_build / "Vtop").exists():
+                result += run_random_starts(bench, env, sim_build)
+            else:
+                result.append((f"unit:{bench.name}@seeds", False, "not run, the bench did not build"))
+        return result
+
+    def run_random_starts(bench, env, sim_build):
+        """The listed tests of a bench, each alone from the random initial values of every seed."""
+        found = re.search(r"^COCOTB_TEST_MODULES\s*=\s*(\S+)\s*$", (bench / "Makefile").read_text(), re.M)
+        if not found:
+            return [(f"unit:{bench.name}@seeds", False, "not run, the Makefile names no test module")]
+        result = []
+        for seed in RANDOM_START_SEEDS:
+            for test in RANDOM_START_TESTS[bench.name]:
+                stem = f"unit_{bench.name}_{test}_seed{seed}"
+                xml = build / f"{stem}.xml"
+                xml.unlink(missing_ok=True)
+                # The filter goes through a shell unquoted, so it has no backslash; its dot
+                # matches the one after the module name
+                run_env = dict(env, COCOTB_RESULTS_FILE=str(xml), COCOTB_TEST_FILTER=f"^{found.group(1)}.{test}$",
+                               VERILATOR_SEED=str(seed))
+                if coverage:
+                    # Every run writes its own counts, which the coverage merge finds by name
+                    counts = sim_build / stem / COVERAGE_DATA
+                    counts.parent.mkdir(parents=True, exist_ok=True)
+                    counts.unlink(missing_ok=True)
+                    run_env["PLUSARGS"] = f"{os.environ.get('PLUSARGS', '')} +verilator+coverage+file+{counts}".strip()
+                with open(build / f"{stem}.log", "w") as handle:
+                    status = subprocess.run(["make", "-C", str(bench)], env=run_env, stdout=handle,
+                                            stderr=subprocess.STDOUT)
+                outcome = parse_results(xml, f"unit:{bench.name}@seed{seed}")
+                if status.returncode != 0 and all(ok for _, ok, _ in outcome):
+                    outcome.append((f"unit:{bench.name}@seed{seed}:{test}:make", False,
+                                    f"exit {status.returncode}, see {stem}.log"))
+                result += outcome
         return result
 
     for bench in benches:

@@ -11,8 +11,9 @@ export COCOTB_RANDOM_SEED
 MISS_SOURCES = $(shell grep '^rtl/units/abt_miss' $(ROOT)/rtl/abt_tmu.f)
 VERILOG_SOURCES = $(addprefix $(ROOT)/,$(shell grep -v '^\#' $(CURDIR)/sources.f) $(MISS_SOURCES)) $(CURDIR)/abt_cache_tb.sv
 EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --x-assign unique --x-initial unique
-# Registers without a reset start from random values
-PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(COCOTB_RANDOM_SEED)
+# Registers and RAM words without a reset start from random values of their own seed
+VERILATOR_SEED ?= $(COCOTB_RANDOM_SEED)
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(VERILATOR_SEED)
 
 # Take cocotb from the project's virtual environment when it is not on the path
 COCOTB_CONFIG := $(shell command -v cocotb-config 2>/dev/null || echo $(ROOT)/build/venv/bin/cocotb-config)

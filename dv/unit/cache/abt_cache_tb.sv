@@ -80,41 +80,53 @@ module abt_cache_tb
     output err_count_t  data_err,
     output perf_count_t tag_perf
 );
+  logic unit_rst_n;
+
+  // The ports start at random values, and the first evaluation can see a rising clock edge
+  // before the bench drives them. The units and their checkers are held in reset at that edge.
+  logic first_edge_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    first_edge_seen <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && first_edge_seen;
+
   abt_stream_if #(
       .payload_t(subpass_t)
   ) sub_in (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_stream_if #(
       .payload_t(fp_entry_t)
   ) tag_to_fifo (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_fpfifo_if fifo_to_data (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_stream_if #(
       .payload_t(pass_raw_t)
   ) pass_out (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_stream_if #(
       .payload_t(fault_rec_t)
   ) fault_out (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_line_if line (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_ctrl_if ctrl (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   assign sub_in.valid = sub_valid;
@@ -140,21 +152,21 @@ module abt_cache_tb
   // Miss side from the ports or from the miss table
   abt_line_if miss_line (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_xlate_if xlate (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_axi_rd_if client (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   abt_stream_if #(
       .payload_t(fault_rec_t)
   ) miss_fault (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   perf_count_t miss_perf;
 
@@ -218,7 +230,7 @@ module abt_cache_tb
 
   abt_miss u_miss (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .line(miss_line),
       .xlate(xlate),
       .client(client),
@@ -251,7 +263,7 @@ module abt_cache_tb
 
   abt_tag u_tag (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .sub_in(sub_in),
       .entry_out(tag_to_fifo),
       .line(line),
@@ -263,7 +275,7 @@ module abt_cache_tb
 
   abt_fpfifo u_fpfifo (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .entry_in(tag_to_fifo),
       .rd(fifo_to_data),
       .empty(fifo_empty)
@@ -271,7 +283,7 @@ module abt_cache_tb
 
   abt_data u_data (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .rd(fifo_to_data),
       .line(line),
       .pass_out(pass_out),

@@ -12,10 +12,12 @@ from cache_bench import CacheBench
 
 
 async def start(dut, seed, real_miss=False):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    # Reset is driven low before the first rising edge, because the port starts at a random
+    # value and the bound checkers are only disabled while it is low
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     bench = CacheBench(dut, seed, real_miss)
     bench.reset_inputs()
-    dut.rst_n.value = 0
     for _ in range(5):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1

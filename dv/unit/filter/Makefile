@@ -8,7 +8,10 @@ COCOTB_RANDOM_SEED ?= 20261220
 export COCOTB_RANDOM_SEED
 
 VERILOG_SOURCES = $(addprefix $(ROOT)/,$(shell grep -v '^\#' $(CURDIR)/sources.f)) $(CURDIR)/abt_filter_tb.sv
-EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2
+EXTRA_ARGS += --assert -Wno-fatal -Wno-DECLFILENAME -O2 --x-assign unique --x-initial unique
+# Registers and RAM words without a reset start from random values of their own seed
+VERILATOR_SEED ?= $(COCOTB_RANDOM_SEED)
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(VERILATOR_SEED)
 
 # Take cocotb from the project's virtual environment when it is not on the path
 COCOTB_CONFIG := $(shell command -v cocotb-config 2>/dev/null || echo $(ROOT)/build/venv/bin/cocotb-config)

@@ -25,10 +25,21 @@ module abt_filter_tb
   logic        texel_valid;
   logic        texel_ready;
   pass_texel_t texel_data;
+  logic        unit_rst_n;
+
+  // The ports start at random values, and the first evaluation can see a rising clock edge
+  // before the bench drives them. The units and their checkers are held in reset at that edge.
+  logic        first_edge_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    first_edge_seen <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && first_edge_seen;
 
   abt_decode_flat u_decode (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .pass_in_valid(in_valid),
       .pass_in_data(in_data),
       .pass_in_ready(in_ready),
@@ -39,7 +50,7 @@ module abt_filter_tb
 
   abt_filter_flat u_filter (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .pass_in_valid(texel_valid),
       .pass_in_data(texel_data),
       .pass_in_ready(texel_ready),

@@ -298,6 +298,13 @@ class Quad:
                          "fault_va": fault_va, "data": data}
 
 
+def start_clock(dut):
+    """Reset is driven low before the first rising edge, because the port starts at a random
+    value and the bound checkers are only disabled while it is low."""
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
+
+
 async def reset(dut):
     dut.in_valid.value = 0
     dut.out_ready.value = 0
@@ -320,7 +327,7 @@ async def load_borders(dut, borders):
 
 async def run(dut, seed, kinds, count, stall, bad_borders=frozenset(), directed=None):
     rng = random.Random(seed)
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    start_clock(dut)
     await reset(dut)
     borders = [sum(random_half(rng, False) << (16 * c) for c in range(4)) for _ in range(ENTRIES)]
     await load_borders(dut, borders)
@@ -469,7 +476,7 @@ async def review_rounded_weights(dut):
 async def pass_per_clock(dut):
     """Single-pass quads sent on every cycle leave one per cycle, and the depth is logged."""
     rng = random.Random(909)
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    start_clock(dut)
     await reset(dut)
     borders = [sum(random_half(rng, False) << (16 * c) for c in range(4)) for _ in range(ENTRIES)]
     await load_borders(dut, borders)
