@@ -31,7 +31,10 @@ module abt_data_chk
     input line_state_e [      TAG_BANKS-1:0]                  update_state,
     input logic        [      TAG_BANKS-1:0]                  update_data_error,
     input logic                                               fill_valid,
-    input logic        [         SLOT_W-1:0]                  fill_slot
+    input logic        [         SLOT_W-1:0]                  fill_slot,
+    input logic                                               fill_half,
+    input logic        [     DATA_BANKS-1:0]                  read_enable,
+    input logic        [     DATA_BANKS-1:0][     SLOT_W-1:0] read_row
 );
   // Longest wait on a refetch. Memory answers within a few hundred clocks, so this is only
   // reached when nothing will ever end the wait.
@@ -197,6 +200,44 @@ module abt_data_chk
         |-> (bank_line[head_texel[texel].bank] == head_texel[texel].line
              && line_valid[head_texel[texel].line]));
   end
+
+  // Rows written since reset, followed from the fill port: a beat is written into the four
+  // banks of its half a cycle after it arrives. A read in the cycle of that write gets the
+  // old word from the RAM and takes the registered beat instead, so there the write counts.
+  localparam int unsigned BEAT_BANKS = DATA_BANKS / BEATS_PER_LINE;
+
+  logic                 beat_write_q;
+  logic                 beat_half_q;
+  logic [   SLOT_W-1:0] beat_row_q;
+  logic [DATA_ROWS-1:0] row_written_q[DATA_BANKS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_write_q <= 1'b0;
+      beat_half_q  <= 1'b0;
+      beat_row_q   <= '0;
+      for (int bank = 0; bank < DATA_BANKS; bank++) begin
+        row_written_q[bank] <= '0;
+      end
+    end else begin
+      beat_write_q <= fill_valid;
+      beat_half_q  <= fill_half;
+      beat_row_q   <= fill_slot;
+      for (int bank = 0; bank < DATA_BANKS; bank++) begin
+        if (beat_write_q && beat_half_q == 1'(bank / BEAT_BANKS)) begin
+          row_written_q[bank][beat_row_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < DATA_BANKS; bank++) begin : g_row
+    a_row_read_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_enable[bank] |-> (row_written_q[bank][read_row[bank]]
+                               || (beat_write_q && beat_half_q == 1'(bank / BEAT_BANKS)
+                                   && beat_row_q == read_row[bank])));
+  end
 endmodule
 
 bind abt_data abt_data_chk u_chk (
@@ -229,5 +270,8 @@ bind abt_data abt_data_chk u_chk (
     .update_state(line.update_state),
     .update_data_error(line.update_data_error),
     .fill_valid(line.fill_valid),
-    .fill_slot(line.fill_slot)
+    .fill_slot(line.fill_slot),
+    .fill_half(line.fill_half),
+    .read_enable(read_enable),
+    .read_row(read_row)
 );

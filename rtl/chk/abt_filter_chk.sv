@@ -18,7 +18,11 @@ module abt_filter_chk
     input logic    [    DSC_ENTRY_W-1:0]               out_samp_entry,
     input logic                                        unpin_valid,
     input logic    [    DSC_ENTRY_W-1:0]               unpin_desc_entry,
-    input logic    [    DSC_ENTRY_W-1:0]               unpin_samp_entry
+    input logic    [    DSC_ENTRY_W-1:0]               unpin_samp_entry,
+    input logic                                        border_write,
+    input logic    [    DSC_ENTRY_W-1:0]               border_write_entry,
+    input logic                                        border_read,
+    input logic    [    DSC_ENTRY_W-1:0]               border_read_entry
 );
 
   localparam int unsigned LANE_W = CHANNELS * FP16_W;
@@ -107,6 +111,22 @@ module abt_filter_chk
       out_samp_entry
   )));
 
+
+  // Border colour entries written since reset. A read in the cycle of the write returns the
+  // old word, so only earlier writes count.
+  logic [DSC_ENTRIES-1:0] border_written_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      border_written_q <= '0;
+    end else if (border_write) begin
+      border_written_q[border_write_entry] <= 1'b1;
+    end
+  end
+
+  a_border_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      border_read |-> border_written_q[border_read_entry]);
 endmodule
 
 bind abt_filter abt_filter_chk #(
@@ -125,5 +145,9 @@ bind abt_filter abt_filter_chk #(
     .out_samp_entry(out_samp_entry),
     .unpin_valid(side.unpin_valid),
     .unpin_desc_entry(side.unpin_desc_entry),
-    .unpin_samp_entry(side.unpin_samp_entry)
+    .unpin_samp_entry(side.unpin_samp_entry),
+    .border_write(side.border_valid),
+    .border_write_entry(side.border_entry),
+    .border_read(u_border_ram.read),
+    .border_read_entry(u_border_ram.raddr)
 );

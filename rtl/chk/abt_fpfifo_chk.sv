@@ -4,24 +4,28 @@ module abt_fpfifo_chk
 #(
     parameter int unsigned GROUPS = 1
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            push,
-    input logic      [FPFIFO_PTR_W:0]      write_ptr,
-    input logic      [FPFIFO_PTR_W:0]      retire_ptr,
-    input logic      [FPFIFO_PTR_W:0]      read_ptr,
-    input logic      [FPFIFO_PTR_W:0]      fetch_ptr,
-    input logic      [           1:0]      buffer_count,
-    input logic                            rd_valid,
-    input fp_entry_t                       rd_entry,
-    input logic                            rd_payload_bad,
-    input logic                            rd_side_repaired,
-    input logic                            rd_advance,
-    input logic                            retire,
-    input logic                            rewind,
-    input logic                            fetch_landing,
-    input logic      [    GROUPS-1:0][1:0] count_copy,
-    input logic      [    GROUPS-1:0]      landing_copy
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              push,
+    input logic      [  FPFIFO_PTR_W:0]      write_ptr,
+    input logic      [  FPFIFO_PTR_W:0]      retire_ptr,
+    input logic      [  FPFIFO_PTR_W:0]      read_ptr,
+    input logic      [  FPFIFO_PTR_W:0]      fetch_ptr,
+    input logic      [             1:0]      buffer_count,
+    input logic                              rd_valid,
+    input fp_entry_t                         rd_entry,
+    input logic                              rd_payload_bad,
+    input logic                              rd_side_repaired,
+    input logic                              rd_advance,
+    input logic                              retire,
+    input logic                              rewind,
+    input logic                              fetch_landing,
+    input logic      [      GROUPS-1:0][1:0] count_copy,
+    input logic      [      GROUPS-1:0]      landing_copy,
+    input logic                              ram_write,
+    input logic      [FPFIFO_PTR_W-1:0]      ram_write_address,
+    input logic                              ram_read,
+    input logic      [FPFIFO_PTR_W-1:0]      ram_read_address
 );
   logic [FPFIFO_PTR_W:0] stored;
   logic [FPFIFO_PTR_W:0] unretired;
@@ -63,6 +67,21 @@ module abt_fpfifo_chk
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       push |-> (stored != (FPFIFO_PTR_W + 1)'(FPFIFO_DEPTH)));
+
+  // Payload and side words written since reset. A read of the address written in the same
+  // cycle returns the old word, so only earlier writes count.
+  logic [FPFIFO_DEPTH-1:0] written_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (ram_write) begin
+      written_q[ram_write_address] <= 1'b1;
+    end
+  end
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> written_q[ram_read_address]);
 endmodule
 
 bind abt_fpfifo abt_fpfifo_chk #(
@@ -85,5 +104,9 @@ bind abt_fpfifo abt_fpfifo_chk #(
     .rewind(rd.rewind),
     .fetch_landing(fetch_landing_q),
     .count_copy(count_copy),
-    .landing_copy(landing_copy)
+    .landing_copy(landing_copy),
+    .ram_write(u_payload_ram.write),
+    .ram_write_address(u_payload_ram.waddr),
+    .ram_read(u_payload_ram.read),
+    .ram_read_address(u_payload_ram.raddr)
 );

@@ -2,29 +2,34 @@
 module abt_tag_chk
   import abt_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      entry_valid,
-    input logic                                      entry_ready,
-    input fp_entry_t                                 entry_data,
-    input logic                                      alloc_valid,
-    input logic                                      alloc_ready,
-    input logic        [   SLOT_W-1:0]               alloc_slot,
-    input logic        [LINE_VA_W-1:0]               alloc_line_va,
-    input logic                                      miss_idle,
-    input logic        [TAG_BANKS-1:0]               update_valid,
-    input line_state_e [TAG_BANKS-1:0]               update_state,
-    input logic                                      release_valid,
-    input logic        [TAG_BANKS-1:0]               release_line,
-    input logic        [TAG_BANKS-1:0][  SLOT_W-1:0] release_slot,
-    input logic                                      clear,
-    input logic                                      drain,
-    input logic                                      fifo_empty,
-    input logic                                      inval_done,
-    input logic        [TAG_BANKS-1:0]               resolved,
-    input logic        [TAG_BANKS-1:0][TAG_WAYS-1:0] set_hit,
-    input logic        [TAG_BANKS-1:0]               bank_lookup,
-    input logic        [TAG_BANKS-1:0]               release_count_zero
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       entry_valid,
+    input logic                                       entry_ready,
+    input fp_entry_t                                  entry_data,
+    input logic                                       alloc_valid,
+    input logic                                       alloc_ready,
+    input logic        [   SLOT_W-1:0]                alloc_slot,
+    input logic        [LINE_VA_W-1:0]                alloc_line_va,
+    input logic                                       miss_idle,
+    input logic        [TAG_BANKS-1:0]                update_valid,
+    input line_state_e [TAG_BANKS-1:0]                update_state,
+    input logic                                       release_valid,
+    input logic        [TAG_BANKS-1:0]                release_line,
+    input logic        [TAG_BANKS-1:0][   SLOT_W-1:0] release_slot,
+    input logic                                       clear,
+    input logic                                       drain,
+    input logic                                       fifo_empty,
+    input logic                                       inval_done,
+    input logic        [TAG_BANKS-1:0]                resolved,
+    input logic        [TAG_BANKS-1:0][ TAG_WAYS-1:0] set_hit,
+    input logic        [TAG_BANKS-1:0]                bank_lookup,
+    input logic        [TAG_BANKS-1:0]                release_count_zero,
+    input logic        [TAG_BANKS-1:0]                bank_take,
+    input logic        [TAG_BANKS-1:0]                bank_alloc_write,
+    input logic        [TAG_BANKS-1:0][TAG_SET_W-1:0] lookup_set,
+    input logic        [TAG_BANKS-1:0][TAG_WAY_W-1:0] hit_way,
+    input logic        [TAG_BANKS-1:0][TAG_WAY_W-1:0] victim_way
 );
   // Outputs hold while stalled
   a_entry_stable :
@@ -95,6 +100,35 @@ module abt_tag_chk
   assert property (@(posedge clk) disable iff (!rst_n) drain |-> (bank_lookup == '0));
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) inval_done |=> !inval_done);
+
+  // Tags written since reset. A hit and every line an entry names has one, so the head's
+  // tag read, which names the refetch and fault addresses, never sees an unwritten tag.
+  localparam int unsigned INDEX_W = SLOT_W - TAG_BANK_W;
+
+  logic [TAG_BANKS-1:0][TAG_SETS*TAG_WAYS-1:0] tag_written_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_written_q <= '0;
+    end else begin
+      for (int bank = 0; bank < TAG_BANKS; bank++) begin
+        if (bank_alloc_write[bank]) begin
+          tag_written_q[bank][{lookup_set[bank], victim_way[bank]}] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_written
+    a_hit_tag_written :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_take[bank] |-> tag_written_q[bank][{
+      lookup_set[bank], hit_way[bank]
+    }]);
+    a_entry_tag_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (entry_valid && entry_data.side.line_valid[bank])
+        |-> tag_written_q[bank][entry_data.side.line_slot[bank][INDEX_W-1:0]]);
+  end
 endmodule
 
 bind abt_tag abt_tag_chk u_chk (
@@ -130,5 +164,10 @@ bind abt_tag abt_tag_chk u_chk (
       g_bank[2].u_bank.release_count_zero,
       g_bank[1].u_bank.release_count_zero,
       g_bank[0].u_bank.release_count_zero
-    })
+    }),
+    .bank_take(bank_take),
+    .bank_alloc_write(bank_alloc_write),
+    .lookup_set(lookup_set_q),
+    .hit_way(bank_hit_way),
+    .victim_way(bank_victim_way)
 );
