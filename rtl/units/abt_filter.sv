@@ -203,14 +203,26 @@ module abt_filter
     end
   end
 
-  // Border colour copy, read as a pass enters; a sampler entry is never
-  // rewritten while a quad that uses it is in flight
+  // Border colour copy, read as a pass with a border texel enters; a sampler entry
+  // is never rewritten while a quad that uses it is in flight. A null pass names
+  // sampler entry 0 whether or not it was ever written, so it reads nothing.
+  logic border_read;
+
+  always_comb begin
+    border_read = 1'b0;
+    for (int texel = 0; texel < TEXELS_PER_PASS; texel++) begin
+      border_read = border_read || pass_in.data.texel[texel].border;
+    end
+    border_read = border_read && advance[CONTROL_COPY] && pass_in.valid
+                  && !pass_in.data.mark.null_pass;
+  end
+
   abt_ram_1r1w #(
       .DEPTH(DSC_ENTRIES),
       .WIDTH(65)
   ) u_border_ram (
       .clk  (clk),
-      .read (advance[CONTROL_COPY] && pass_in.valid),
+      .read (border_read),
       .raddr(pass_in.data.info.samp_entry),
       .rdata(border_word),
       .write(side.border_valid),

@@ -103,7 +103,7 @@ def random_texel_bits(rng, fmt, special):
 class Quad:
     """One quad as passes, with the expected result computed lane by lane."""
 
-    def __init__(self, rng, serial, borders, kind, bad_borders=frozenset(), directed=None):
+    def __init__(self, rng, serial, borders, kind, bad_borders=frozenset(), directed=None, written=None):
         self.rng = rng
         self.bad_borders = bad_borders
         self.uses_border = False
@@ -114,6 +114,8 @@ class Quad:
                    "lane_mask": rng.randrange(16), "desc_index": rng.randrange(1 << 16)}
         self.desc_entry = rng.randrange(ENTRIES)
         self.samp_entry = rng.randrange(ENTRIES)
+        # A sampler entry whose border colour was never written is used by no border texel
+        self.border_ok = written is None or self.samp_entry in written
         self.borders = borders
         self.kind = kind
         fmt_choices = [model.FMT_RGBA8, model.FMT_RGB10A2, model.FMT_RG16F, model.FMT_RGBA16F, model.FMT_R32F]
@@ -158,7 +160,7 @@ class Quad:
                "half": rng.randrange(2)}
         if self.format == model.FMT_RGBA16F:
             ref["half"] = 0
-        if rng.random() < 0.1 and self.kind != "cube" and not self.directed:
+        if rng.random() < 0.1 and self.kind != "cube" and not self.directed and self.border_ok:
             ref["border"] = 1
         p["texel"][texel_index] = ref
         if self.format >= model.FMT_BC1:
@@ -316,8 +318,10 @@ async def reset(dut):
     await RisingEdge(dut.clk)
 
 
-async def load_borders(dut, borders):
+async def load_borders(dut, borders, written=None):
     for entry, color in enumerate(borders):
+        if written is not None and entry not in written:
+            continue
         dut.border_valid.value = 1
         dut.border_entry.value = entry
         dut.border_color.value = color
@@ -325,19 +329,20 @@ async def load_borders(dut, borders):
     dut.border_valid.value = 0
 
 
-async def run(dut, seed, kinds, count, stall, bad_borders=frozenset(), directed=None):
+async def run(dut, seed, kinds, count, stall, bad_borders=frozenset(), directed=None, written=None):
     rng = random.Random(seed)
     start_clock(dut)
     await reset(dut)
     borders = [sum(random_half(rng, False) << (16 * c) for c in range(4)) for _ in range(ENTRIES)]
-    await load_borders(dut, borders)
+    await load_borders(dut, borders, written)
     for entry in bad_borders:
         word = dut.u_filter.u_unit.u_border_ram.mem[entry]
         word.value = int(word.value) ^ (1 << rng.randrange(65))
     if directed:
         quads = [Quad(rng, serial, borders, "directed", directed=case) for serial, case in enumerate(directed)]
     else:
-        quads = [Quad(rng, serial, borders, rng.choice(kinds), bad_borders) for serial in range(count)]
+        quads = [Quad(rng, serial, borders, rng.choice(kinds), bad_borders, written=written)
+                 for serial in range(count)]
     bound_errors = [error for quad in quads for error in quad.bound_errors]
     assert not bound_errors, f"model outside the float64 bound: {bound_errors[:5]}"
     passes = [p for quad in quads for p in quad.passes]
@@ -439,6 +444,13 @@ async def cube_corners(dut):
 async def border_parity(dut):
     """Flipped bits in the border copy turn the quads that use them into DATA_ERROR."""
     await run(dut, 707, ["bilinear", "errors", "null"], 300, 0.2, frozenset(range(0, 64, 3)))
+
+
+@cocotb.test()
+async def unwritten_border_entries(dut):
+    """Only even sampler entries get a border colour after reset. Null quads, error quads and
+    quads without border texels name odd entries too, and read no border word that nothing wrote."""
+    await run(dut, 1010, ["null", "errors", "bilinear", "nearest"], 200, 0.2, written=frozenset(range(0, ENTRIES, 2)))
 
 
 # Design review DR-19: both break a rounded weight, and float64 gives the expected codes
