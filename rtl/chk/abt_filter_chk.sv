@@ -11,6 +11,7 @@ module abt_filter_chk
     input logic    [         COPIES-1:0]               advance,
     input logic    [TEXELS_PER_PASS-1:0][FOLDED_W-1:0] fold,
     input logic    [TEXELS_PER_PASS-1:0]               fold_footprint,
+    input logic                                        fold_valid,
     input logic                                        out_valid,
     input logic                                        out_ready,
     input result_t                                     out_data,
@@ -60,8 +61,12 @@ module abt_filter_chk
     return whole;
   endfunction
 
+  // The fold registers carry no reset and load on every advance, so only a stage that holds
+  // a pass is checked; a reset of one cycle can leave them as they started
   a_fold_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) folds_whole(fold, fold_footprint));
+  assert property (@(posedge clk) disable iff (!rst_n) fold_valid |-> folds_whole(
+      fold, fold_footprint
+  ));
 
   // Result holds while stalled
   a_out_stable :
@@ -138,6 +143,7 @@ bind abt_filter abt_filter_chk #(
     .advance(advance),
     .fold(fold),
     .fold_footprint(fold_footprint),
+    .fold_valid(stage_valid[0]),
     .out_valid(result_out.valid),
     .out_ready(result_out.ready),
     .out_data(result_out.data),

@@ -307,12 +307,12 @@ def start_clock(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
 
 
-async def reset(dut):
+async def reset(dut, cycles=4):
     dut.in_valid.value = 0
     dut.out_ready.value = 0
     dut.border_valid.value = 0
     dut.rst_n.value = 0
-    for _ in range(4):
+    for _ in range(cycles):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     await RisingEdge(dut.clk)
@@ -329,10 +329,11 @@ async def load_borders(dut, borders, written=None):
     dut.border_valid.value = 0
 
 
-async def run(dut, seed, kinds, count, stall, bad_borders=frozenset(), directed=None, written=None):
+async def run(dut, seed, kinds, count, stall, bad_borders=frozenset(), directed=None, written=None,
+              reset_cycles=4):
     rng = random.Random(seed)
     start_clock(dut)
-    await reset(dut)
+    await reset(dut, reset_cycles)
     borders = [sum(random_half(rng, False) << (16 * c) for c in range(4)) for _ in range(ENTRIES)]
     await load_borders(dut, borders, written)
     for entry in bad_borders:
@@ -451,6 +452,12 @@ async def unwritten_border_entries(dut):
     """Only even sampler entries get a border colour after reset. Null quads, error quads and
     quads without border texels name odd entries too, and read no border word that nothing wrote."""
     await run(dut, 1010, ["null", "errors", "bilinear", "nearest"], 200, 0.2, written=frozenset(range(0, ENTRIES, 2)))
+
+
+@cocotb.test()
+async def one_cycle_reset(dut):
+    """The shortest reset, one sampled edge, then quads of every kind."""
+    await run(dut, 1111, ["nearest", "bilinear", "null", "errors"], 100, 0.2, reset_cycles=1)
 
 
 # Design review DR-19: both break a rounded weight, and float64 gives the expected codes
