@@ -100,7 +100,7 @@ DEFAULT_UNIT_SECONDS = 120
 RANDOM_START_SEEDS = (3, 5, 7)
 RANDOM_START_TESTS = {
     "cache": ("random_traffic", "random_errors", "miss_table_random_errors", "corner_texel_shares_bank",
-              "fifo_payload_error_with_line_errors", "invalidates_under_traffic"),
+              "fifo_payload_error_with_line_errors", "invalidates_under_traffic", "one_cycle_reset"),
     "filter": ("status_and_null", "bilinear_border", "cube_corners", "unwritten_border_entries", "one_cycle_reset"),
 }
 # C++ optimization of the top level's hot code. GCC at Verilator's default -Os spent

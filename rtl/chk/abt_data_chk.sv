@@ -129,11 +129,14 @@ module abt_data_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (closing && !(refetch_valid && refetch_ready)) |=> !watch_valid);
 
-  // A fill's close of the slot before the PENDING never ends the watch
+  // A fill's close of the slot before the PENDING never ends the watch. The first cycle after
+  // a reset is left out, because its past values are those before the reset.
   a_watch_own_end :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && $fell(
       watch_valid
-  ) |-> $past(
+  )) |-> $past(
       marked_q || closing
   ));
 

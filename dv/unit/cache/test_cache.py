@@ -11,14 +11,14 @@ import cache_types as ct
 from cache_bench import CacheBench
 
 
-async def start(dut, seed, real_miss=False):
+async def start(dut, seed, real_miss=False, reset_cycles=5):
     # Reset is driven low before the first rising edge, because the port starts at a random
     # value and the bound checkers are only disabled while it is low
     dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     bench = CacheBench(dut, seed, real_miss)
     bench.reset_inputs()
-    for _ in range(5):
+    for _ in range(reset_cycles):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     return bench
@@ -1387,3 +1387,18 @@ async def refetch_waits_past_fill_data_error_late_pending(dut):
     assert bench.passes[-1]["info"]["status"] == ct.STATUS_OK
     assert bench.errors[ct.CNT_STATE_PARITY] == 1 and len(bench.miss.refetches) == 1
     assert not bench.faults
+
+
+@cocotb.test()
+async def one_cycle_reset(dut):
+    """The shortest reset, one sampled edge, then traffic through the miss table with a bus
+    error line and a faulting page."""
+    bench = await start(dut, 41, real_miss=True, reset_cycles=1)
+    rng = random.Random(42)
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(40)]
+    bench.miss.bus_vas = {pool[0][1]}
+    bench.miss.xlate_vas = {pool[1][1]}
+    bench.pass_rate = 0.8
+    random_quads(bench, rng, pool, 80)
+    await bench.run()
+    finish(bench)
