@@ -101,10 +101,15 @@ SEED_RUNS = {"test_idle_inputs": 4}
 # them, and these tests each get simulations of their own.
 FRESH_RUNS = {
     "addr": (("test_addr.test_unloaded_data",), (1, 2)),
+    "cache": (("test_cache.random_traffic", "test_cache.random_errors", "test_cache.miss_table_random_errors",
+               "test_cache.corner_texel_shares_bank", "test_cache.fifo_payload_error_with_line_errors",
+               "test_cache.invalidates_under_traffic", "test_cache.one_cycle_reset"), (3, 5, 7)),
     "ctrl": (("test_fe.hold_before_arrival", "test_fe.cancel_before_arrival",
               "test_fe.request_ram_errors_wait_for_records", "test_retfault.results_wait_for_credits",
               "test_retfault.fault_parks_warp", "test_regs.reset_values"), (1, 2, 3)),
     "dsc": (("test_dsc.block_enable_sequence",), (1, 2, 3)),
+    "filter": (("test_filter.status_and_null", "test_filter.bilinear_border", "test_filter.cube_corners",
+                "test_filter.unwritten_border_entries", "test_filter.one_cycle_reset"), (3, 5, 7)),
     "miss": (("test_miss.random_start",), (1, 2, 3, 4)),
     "utlb": (("test_utlb.random_start",), (1, 2, 3, 4)),
 }

@@ -11,6 +11,7 @@ module abt_filter_chk
     input logic    [         COPIES-1:0]               advance,
     input logic    [TEXELS_PER_PASS-1:0][FOLDED_W-1:0] fold,
     input logic    [TEXELS_PER_PASS-1:0]               fold_footprint,
+    input logic                                        fold_valid,
     input logic                                        out_valid,
     input logic                                        out_ready,
     input result_t                                     out_data,
@@ -18,7 +19,11 @@ module abt_filter_chk
     input logic    [    DSC_ENTRY_W-1:0]               out_samp_entry,
     input logic                                        unpin_valid,
     input logic    [    DSC_ENTRY_W-1:0]               unpin_desc_entry,
-    input logic    [    DSC_ENTRY_W-1:0]               unpin_samp_entry
+    input logic    [    DSC_ENTRY_W-1:0]               unpin_samp_entry,
+    input logic                                        border_write,
+    input logic    [    DSC_ENTRY_W-1:0]               border_write_entry,
+    input logic                                        border_read,
+    input logic    [    DSC_ENTRY_W-1:0]               border_read_entry
 );
 
   localparam int unsigned LANE_W = CHANNELS * FP16_W;
@@ -56,8 +61,12 @@ module abt_filter_chk
     return whole;
   endfunction
 
+  // The fold registers carry no reset and load on every advance, so only a stage that holds
+  // a pass is checked; a reset of one cycle can leave them as they started
   a_fold_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) folds_whole(fold, fold_footprint));
+  assert property (@(posedge clk) disable iff (!rst_n) fold_valid |-> folds_whole(
+      fold, fold_footprint
+  ));
 
   // Result holds while stalled
   a_out_stable :
@@ -107,6 +116,22 @@ module abt_filter_chk
       out_samp_entry
   )));
 
+
+  // Border colour entries written since reset. A read in the cycle of the write returns the
+  // old word, so only earlier writes count.
+  logic [DSC_ENTRIES-1:0] border_written_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      border_written_q <= '0;
+    end else if (border_write) begin
+      border_written_q[border_write_entry] <= 1'b1;
+    end
+  end
+
+  a_border_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      border_read |-> border_written_q[border_read_entry]);
 endmodule
 
 bind abt_filter abt_filter_chk #(
@@ -118,6 +143,7 @@ bind abt_filter abt_filter_chk #(
     .advance(advance),
     .fold(fold),
     .fold_footprint(fold_footprint),
+    .fold_valid(stage_valid[0]),
     .out_valid(result_out.valid),
     .out_ready(result_out.ready),
     .out_data(result_out.data),
@@ -125,5 +151,9 @@ bind abt_filter abt_filter_chk #(
     .out_samp_entry(out_samp_entry),
     .unpin_valid(side.unpin_valid),
     .unpin_desc_entry(side.unpin_desc_entry),
-    .unpin_samp_entry(side.unpin_samp_entry)
+    .unpin_samp_entry(side.unpin_samp_entry),
+    .border_write(side.border_valid),
+    .border_write_entry(side.border_entry),
+    .border_read(u_border_ram.read),
+    .border_read_entry(u_border_ram.raddr)
 );
