@@ -64,6 +64,7 @@ rtl/units/abt_miss_update.sv
 rtl/units/abt_miss.sv
 rtl/units/abt_utlb.sv
 rtl/units/abt_data_pkg.sv
+rtl/units/abt_data_bank.sv
 rtl/units/abt_data_store.sv
 rtl/units/abt_data_head.sv
 rtl/units/abt_data_check.sv

@@ -90,9 +90,12 @@ export MACRO_PLACE_HALO = $(or $(LAYOUT_HALO_$(SYNTH_TOP)),2 2)
 # about half of it.
 LAYOUT_HALO_abt_fpfifo = 4 4
 LAYOUT_UTILIZATION_abt_fpfifo = 25
-# The data store holds 48 of the same register files
-LAYOUT_HALO_abt_data_store = 4 4
-LAYOUT_UTILIZATION_abt_data_store = 25
+# The data store holds 48 of the same register files and is laid out as one of
+# its eight banks, whose 6 register files (two rows of three) take the same
+# halo and utilization. Its macros and halos then cover about half of the core,
+# as in abt_fpfifo.
+LAYOUT_HALO_abt_data_bank = 4 4
+LAYOUT_UTILIZATION_abt_data_bank = 25
 # The request RAM's 12 RAMs of 256 x 256 bits have their 523 pins on one edge
 # too. With 4 um halos they take about half of the core at 40%.
 LAYOUT_HALO_abt_fe_reqram = 4 4

@@ -35,7 +35,7 @@ async def test_injection_handles(dut):
     """Every RAM model and parity flop the error tests write is reachable and takes a written value."""
     await start_env(dut, seed=200)
     handles = {
-        "data store": dut.u_data.u_store.g_bank[7].u_ram.mem[255],
+        "data store": dut.u_data.u_store.g_bank[7].u_bank.u_ram.mem[255],
         "footprint payload": dut.u_fpfifo.u_payload_ram.mem[0],
         "footprint side": dut.u_fpfifo.u_side_ram.mem[0],
         "request RAM": dut.u_fe.u_reqram.g_bank[1].u_ram.mem[0],

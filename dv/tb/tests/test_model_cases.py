@@ -135,7 +135,7 @@ def store_bank0(dut):
     """Data words of bank 0 of every slot, as (low, high) or None."""
     words = []
     for slot in range(SLOTS):
-        value = handle_int(dut.u_data.u_store.g_bank[0].u_ram.mem[slot])
+        value = handle_int(dut.u_data.u_store.g_bank[0].u_bank.u_ram.mem[slot])
         if value is None:
             words.append(None)
         else:

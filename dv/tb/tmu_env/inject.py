@@ -144,7 +144,7 @@ def store_word(dut, bank, slot):
     """The stored word of a bank row, or the bank's fill register while it still holds a write of
     that row, so that an error injected as a line lands reaches both the RAM and a read that takes
     the fill register."""
-    store = dut.u_data.u_store.g_bank[bank]
+    store = dut.u_data.u_store.g_bank[bank].u_bank
     if handle_int(store.write_q) == 1 and handle_int(store.row_q) == slot:
         return store.code_q
     return store.u_ram.mem[slot]

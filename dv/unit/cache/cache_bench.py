@@ -423,7 +423,7 @@ class CacheBench:
     def flip_data(self, slot, bank, bits):
         # A row that still waits in its bank's fill register is flipped there, so that both the
         # RAM and a read that takes the fill register see the error
-        store = self.dut.u_data.u_store.g_bank[bank]
+        store = self.dut.u_data.u_store.g_bank[bank].u_bank
         if int(store.write_q.value) and int(store.row_q.value) == slot:
             handle = store.code_q
         else:

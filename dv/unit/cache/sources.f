@@ -16,6 +16,7 @@ rtl/units/abt_tag_bank.sv
 rtl/units/abt_tag.sv
 rtl/units/abt_fpfifo.sv
 rtl/units/abt_data_pkg.sv
+rtl/units/abt_data_bank.sv
 rtl/units/abt_data_store.sv
 rtl/units/abt_data_head.sv
 rtl/units/abt_data_check.sv
