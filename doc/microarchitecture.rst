@@ -120,8 +120,9 @@ Module                  Contents
 ======================  =====================================================
 ``abt_data_head``       head check of the entry's lines, bank rows and read
                         enables, the issue decision
-``abt_data_store``      the banks, their fill registers and read bypass, and
-                        SECDED encode and decode
+``abt_data_store``      the eight banks, each an ``abt_data_bank`` with its
+                        RAM, fill register, read bypass and SECDED encode
+                        and decode
 ``abt_data_check``      read and check stages, retire or rewind, the refetch
                         request and its wait, error events
 ``abt_data_pass``       pass assembly, the single pass of a lost quad, and
