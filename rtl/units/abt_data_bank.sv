@@ -32,6 +32,7 @@ module abt_data_bank
 
   logic [CODE_W-1:0] fill_code;
   logic              write_q;
+  logic              write_hit;
   logic [SLOT_W-1:0] row_q;
   logic [CODE_W-1:0] code_q;
   logic              bypass_q;
@@ -60,12 +61,16 @@ module abt_data_bank
     code_q <= fill_code;
   end
 
+  // A read of the row being written takes the fill register, so the RAM is not read then.
+  // The row may never have been written since reset.
+  assign write_hit = write_q && read_row == row_q;
+
   abt_ram_1r1w #(
       .DEPTH(DATA_ROWS),
       .WIDTH(CODE_W)
   ) u_ram (
       .clk  (clk),
-      .read (read_enable),
+      .read (read_enable && !write_hit),
       .raddr(read_row),
       .rdata(ram_code),
       .write(write_q),
@@ -73,13 +78,13 @@ module abt_data_bank
       .wdata(code_q)
   );
 
-  // Write-to-read bypass. The RAM returns the old row when it is written in the read cycle,
-  // so the read takes the registered fill. Both hold until the next read of the bank.
+  // Write-to-read bypass. The read takes the registered fill, and both hold until the next
+  // read of the bank.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bypass_q <= 1'b0;
     end else if (read_enable) begin
-      bypass_q <= write_q && read_row == row_q;
+      bypass_q <= write_hit;
     end
   end
 
