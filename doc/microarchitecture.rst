@@ -132,9 +132,10 @@ Module                  Contents
 Each bank registers its own copy of a fill beat's slot and encoded data and
 writes it into the RAM a cycle after the beat arrives. With one register for
 all banks, one net would drive all 48 RAM macros, and an earlier version of
-the store missed the clock on exactly that net. The RAM returns the old row
-when a row is read in the cycle it is written, so each bank keeps the code it
-writes beside the RAM output and selects it for such a read. SECDED decode
+the store missed the clock on exactly that net. The RAM would return the old
+row when a row is read in the cycle it is written, and for the first fill of
+a row after reset that row was never written. Such a read therefore leaves the
+RAM unread and takes the code from the bank's fill register. SECDED decode
 comes after that selection, so a bypassed row is checked like any other.
 
 The miss table's READY reaches the tag stage two cycles after the last beat,
@@ -568,3 +569,87 @@ drains in the next one, and only its valid flag follows a collision. The
 drain flags, the bank of the read and the RAM stage's cancel and empty flags
 are copied per group of 256 code bits or per lane for the muxes they select.
 
+
+Unreset state
+=============
+
+Every control flop is reset, and every wide data register, pipeline stage and
+RAM word is not. A register without a reset is read only under a reset flag
+that says it was loaded: a valid bit, an occupancy count, an entry state or an
+owner bit. A RAM word is read only after it has been written since reset. We
+read every RTL file of the block against that rule, register by register, and
+the table below gives the result for each group of files. The benches start
+their unreset flops from Verilator's random values (``--x-initial unique`` and
+``+verilator+rand+reset+2``), the top level on every seed of the runner, and
+chosen cases run alone on more seeds (Random initial values in the test plan).
+
+The read found three places that broke the rule, all fixed. The cube front's
+delay RAM was read on every advance from reset, so its first reads returned
+words that were never written. Their data reached the exit selects only while
+the exit valid was low, and a flag now holds the read enable off until the
+word it reads exists (``a_delay_read_written`` checks it). A refetch whose
+request word failed its check in the lookup stage still sent a translation
+request. Its answer would have come back to the next refetch that waited for a
+translation. The translation request is now gated by the same stop as the AR
+(``unit:miss:refetch_lost_before_translation``). The third was in the
+testbench and the checkers rather than the RTL. The reset was deposited after
+the first clock edge, and the reset rules written as ``!rst_n |=> ...`` were
+checked on the first edge against an antecedent from before the simulation
+started, so some seeds stopped in a checker at time zero.
+
+The read also found a border colour read and a data bank read that broke the
+rule without reaching anything. The filter read its border colour RAM for
+every pass, at sampler entries that might never have been written, and now
+reads it only for a non-null pass with a border texel
+(``unit:filter:unwritten_border_entries``). A data bank read the RAM row that
+its fill register was writing in the same cycle, and for the first fill of a
+row after reset that word had never been written. The bypass replaced it, and
+the bank now leaves the RAM unread in that cycle.
+
+======================  ==================================  ==========================================
+Files                   Registers and RAMs without reset    What the read waits for
+======================  ==================================  ==========================================
+``abt_fe``,             slot warp ids and masks, prefetch   slot valid or the one-hot oldest pick, an
+``abt_fe_reqram``       indices, stage fields, write        issued beat below the accepted count, the
+                        buffer, request RAM                 buffer valid, the stage valid
+``abt_dsc*``            read stage, payload and level       the read valid, an entry state that only a
+                        RAMs, entry states, pin entries,    fill sets, the pin flag, slots in issue or
+                        fetch slots, fill and level         wait, a level step reached through start
+                        registers, hints                    (its running sum is cleared at each start)
+``abt_cube*``,          stage registers, delay and band     each stage's valid flag, and for the delay
+``abt_lod*``,           registers, the delay RAM            RAM a reset flag that says its word exists
+``abt_fp32_*``
+``abt_addr*``           sequencer token, side and stride    the token and side valid flags, the
+                        registers, axis and footprint       footprint valid, the splitter's pass valid
+                        stages, splitter pass and masks
+``abt_tag``,            tags and tag parity, stage          the way's valid bit (state, counts, kill
+``abt_tag_bank``        payloads, way and allocation        and pin of invalid ways are reset), the
+                        registers                           stage valid flags, an allocated slot
+``abt_fpfifo``          payload and side RAMs, prefetch     the write pointer, the landing flag, the
+                        buffer slots                        buffer count
+``abt_miss*``           fill entry words, refetch request   an allocated entry, a refetch state other
+                        word, slot copy and address, AR,    than free (the owner query is used only in
+                        route and queue registers, slot     its owner state), the recorded-address
+                        address RAM                         valid bit, the beat valid, a queue count
+``abt_utlb``            entries, spare and resolve          the entry valid bits, a walk that is not
+                        registers, walk fields, waiters     free, the waiter count
+``abt_fault``           park slot fields, commands, queue   the park valid, a pending command, the
+                        RAM                                 queue count (REG masks free park slots)
+``abt_data*``           fill registers, data banks, read    READY lines only (never border, corner or
+                        and check stages, pass assembly     ERROR texels), the check stage's go, the
+                                                            watch open flag, the first retired
+                                                            sub-pass of a pass
+``abt_decode*``,        held texels, pipelines, end         their valid flags, colours of unused
+``abt_filter*``         registers, border colour RAM        texels cleared, a non-null pass with a
+                                                            border texel for the border RAM
+``abt_regs``,           skid data, done tag                 the head or done valid (unmapped addresses
+``abt_ret``                                                 read zero with PSLVERR)
+``rtl/lib``             FIFO, skid and stage data, RAM      the valid or occupancy that the reset
+                        words, macro row select             pointers give, a read before the data
+======================  ==================================  ==========================================
+
+Bound checkers assert the RAM rules where a bench can break them:
+``a_read_written`` in the footprint FIFO, ``a_row_read_written`` in the data
+store, ``a_border_read_written`` in the filter, ``a_delay_read_written`` in the
+cube front, and ``a_entry_tag_written`` and ``a_hit_tag_written`` in the tag
+banks. ``a_free_quiet`` says that a free refetch entry asks for nothing.
