@@ -883,32 +883,84 @@ Random initial values
 =====================
 
 Flops and RAM words without a reset start from random values. The top level
-and the unit benches of the texel cache, the descriptor cache and the control
-units are built with ``--x-initial unique`` and ``--x-assign unique`` and run
-with ``+verilator+rand+reset+2`` and a seed (in the ``dsc`` and ``ctrl``
-Makefiles ``RESET_SEED``, which is the cocotb seed unless it is set). A bench that fed an unwritten
-RAM word or an unloaded register into a control signal or a valid output would
-then see a wrong result, a false parity or ECC error or a checker failure.
+and all eight unit benches are built with ``--x-initial unique`` and
+``--x-assign unique`` and run with ``+verilator+rand+reset+2`` and a seed. In
+a bench Makefile the seed is ``RESET_SEED``, which is the bench's cocotb seed
+unless it is set. At the top level it is the seed of the simulation, which is
+the run's seed (``--seed``) except for the modules listed in ``SEED_RUNS``. A
+bench that fed an unwritten RAM word or an unloaded register into a control
+signal or a valid output would then see a wrong result, a false parity or ECC
+error or a checker failure.
 
 The values are drawn once, at time zero. A unit bench runs all its tests in
 one simulation, so only its first test starts from them and every later test
 starts from what the earlier ones left. ``dv/run.py`` therefore runs the tests
-listed in ``FRESH_RUNS`` again, each alone in a simulation of its own, under
-reset seeds 1, 2 and 3. Such a case is named
-``unit:<bench>:<test>/reset_seed=<n>``. The tests are the ones that meet the
-state the units must load before they read it: the request RAM and slot
-state under hold, replay and cancel before all beats have arrived, request RAM
-errors, the result skid and credits, the park state of the fault manager, the
-register reset values, and the payload RAMs, level sums and pin counts of the
-descriptor cache on the first quads after the block's configuration sequence.
+listed in ``FRESH_RUNS`` again, each alone in a simulation of its own, once
+for every reset seed of its bench. These runs start once the bench's own run
+has built the model and left its results. Such a case is named
+``unit:<bench>:<test>/reset_seed=<n>``, so the case of the main run keeps its
+name.
+
+.. list-table:: Unit tests run alone under reset seeds
+   :header-rows: 1
+   :widths: 12 70 18
+
+   * - Bench
+     - Tests
+     - Reset seeds
+   * - ``addr``
+     - ``test_unloaded_data``
+     - 1, 2
+   * - ``cache``
+     - ``random_traffic``, ``random_errors``, ``miss_table_random_errors``,
+       ``corner_texel_shares_bank``, ``fifo_payload_error_with_line_errors``,
+       ``invalidates_under_traffic``, ``one_cycle_reset``
+     - 3, 5, 7
+   * - ``ctrl``
+     - ``hold_before_arrival``, ``cancel_before_arrival``,
+       ``request_ram_errors_wait_for_records``, ``results_wait_for_credits``,
+       ``fault_parks_warp``, ``reset_values``
+     - 1, 2, 3
+   * - ``dsc``
+     - ``block_enable_sequence``
+     - 1, 2, 3
+   * - ``filter``
+     - ``status_and_null``, ``bilinear_border``, ``cube_corners``,
+       ``unwritten_border_entries``, ``one_cycle_reset``
+     - 3, 5, 7
+   * - ``miss``
+     - ``random_start``
+     - 1, 2, 3, 4
+   * - ``utlb``
+     - ``random_start``
+     - 1, 2, 3, 4
+
+These are the tests that meet the state a unit must load before it reads it.
+In the addressing unit that is its stage registers under random idle data, in
+the texel cache its tag lines, FIFO words and data rows under random traffic,
+errors and invalidates and after a one-cycle reset, and in the filter its
+border colour RAM, with entries that were never written. The control tests
+meet the request RAM and slot state under hold, replay and cancel before all
+beats have arrived, request RAM errors, the result skid and credits, the park
+state of the fault manager and the register reset values. The descriptor
+cache test meets its payload RAMs, level sums and pin counts on the first
+quads after the block's configuration sequence. The miss table and micro-TLB
+tests meet the refetch word, the recorded addresses, the TLB entries and the
+walks from their random start values and across a reset in mid-traffic. The
+``lod`` bench has none. At the top level ``SEED_RUNS`` holds one module,
+``test_idle_inputs``, which runs as four simulations on different seeds (see
+Idle inputs).
 
 Verilator can evaluate the flops once at time zero from their random values,
 as if the clock had risen, with a random value on ``rst_n``. The bench tops of
-``dsc`` and ``ctrl`` therefore hold the units' reset at that evaluation
-(``unit_rst_n``), and every test drives every valid and control input of its
-bench and applies reset and a low clock before the clock starts. The reset
-rules in the checkers of the front end and the registers ignore an edge at
-time zero.
+``cache``, ``ctrl``, ``dsc`` and ``filter`` therefore hold the units' reset at
+that evaluation (``unit_rst_n``). The top level writes ``rst_n`` low as an
+immediate write before its clock starts. A deposit would reach the design only
+at the first edge, and that edge would run on the random start values. The
+checkers of the front end, the registers, the miss table and the micro-TLB
+check their reset-output rules (``!rst_n |=> ...``) only once a first edge
+with ``rst_n`` low has set their ``reset_seen`` flag, because an edge before
+it follows no reset (``abt_regs_chk`` shows the pattern).
 
 Specification checks
 ====================
@@ -1045,11 +1097,12 @@ cycle in which it leaves its valid low:
        ``mmu_rsp_fault``, while ``mmu_rsp_valid`` is low
    * - APB
      - ``paddr``, ``pwdata`` and ``pwrite`` while ``psel`` is low, with
-       ``penable`` low as well. The port has no ``pstrb`` or ``pprot``.
+       ``penable`` low as well, and ``pwdata`` through a read. The port has
+       no ``pstrb`` or ``pprot``.
 
 On every beat the shader driver also replaces the coordinates, LOD and
-gradients of each lane outside the mask with random words, about half of them
-NaN, infinity, zero or denormal patterns. A beat with an empty mask looks
+gradients of each lane outside the mask with random words, nearly half of
+them NaN, infinity, zero or denormal patterns. A beat with an empty mask looks
 nothing up, so it also gets a random op, descriptor index and sampler index.
 The coordinates of a masked lane still feed the quad's derivatives, so the
 driver writes the words it drove back into the beat and the model takes them
@@ -1072,19 +1125,24 @@ beats. A software coroutine reads and writes registers and invalidates the
 caches in between. At the end every error counter and the fault queue must
 read zero, PERF_QUADS must equal the results and PERF_RBEATS the R beats
 taken. ``test_idle_noise_errors`` runs the same kind of traffic with SLVERR or
-DECERR on the 64-byte block of two descriptors, while the software
-coroutine reads the records as they come. They are compared with the model's
-as a set, because warps can pass each other. A SAMPLE_LOD beat then reads an unmapped
-page and its warp parks while other warps run. The test checks the record,
-PARK_INFO and PARK_ADDR, maps the page and writes REPLAY, and every result
-must then match. BUS_ERROR must equal the failing table fetches on the R
+DECERR on the 64-byte block of two descriptors, followed by one warp of eight
+SAMPLE_LOD beats on those two, so at least eight results are DESC_ERROR. The
+software coroutine reads the records as they come, and they are compared with
+the model's as a set, because warps can pass each other. A SAMPLE_LOD beat
+then reads an unmapped page and its warp parks while other warps run. The test
+checks that exactly one warp is parked and checks its record, PARK_INFO and
+PARK_ADDR. It then maps the page and writes REPLAY, and every result must
+match with no further record. At the end no park slot may be in use and the fault queue
+must be empty. BUS_ERROR must equal the failing table fetches on the R
 channel, XLATE_FAULT the faulting walk responses and DESC_ERROR the
-DESC_ERROR results.
+DESC_ERROR results, every other error counter must read zero, and PERF_QUADS
+and PERF_RBEATS are checked as in the first test.
 
-A watcher samples the pins at every falling edge. It fails a test when a port
-had fewer than 200 idle cycles, when the idle data changed in fewer than 90%
-of them or when PENABLE was high without PSEL, so a run in which the noise
-did not reach the block cannot pass.
+A watcher samples the pins at every falling edge outside reset. It fails a
+test when a port had 200 idle cycles or fewer, when the idle data changed in
+fewer than 90% of them, when the request port carried 100 masked lanes or
+fewer or when PENABLE was high without PSEL, so a run in which the noise did
+not reach the block cannot pass.
 
 ``dv/run.py`` runs the module as four simulations, named ``seed1`` to
 ``seed4``, and simulation k takes the run's seed plus k (12346 to 12349 by
@@ -1104,21 +1162,25 @@ runner and cocotb form them. A top-level case is
 the test is the cocotb function's name. A parametrized test gives one case per
 value, named as cocotb names it
 (``top:test_update_window:test_invalidate_stalled_quad/kind=okay``). A
-module that runs on several seeds gives each case once per simulation, with
-the simulation after the module
-(``top:test_idle_inputs.seed1:test_idle_noise_traffic``).
+module in ``SEED_RUNS`` gives each case once per simulation, with the
+simulation after the module
+(``top:test_idle_inputs.seed1:test_idle_noise_traffic``). A unit test in
+``FRESH_RUNS`` gives one more case per reset seed, with the seed after the
+test (``unit:miss:random_start/reset_seed=1``).
 
-The runner adds lines of its own when a job fails as a whole:
-``top:build`` when the top level does not build, ``unit:<bench>:make`` or
-``unit:<bench>:results`` when a bench's make fails or leaves no results, and
-``top:<module>.<test>`` when the simulation of one case of a module that runs
-one simulation per case stops early or does not run, and
-``top:<module>.seed<k>`` when one simulation of a module that runs on several
-seeds does. A unit bench case that also runs alone under a reset seed (see
-Random initial values) is named ``unit:<bench>:<test>/reset_seed=<n>``.
-``make gatesim`` prints its cases as ``gate:<module>:<test>``. The suite holds
-362 cases, 178 at the top level and 184 in the unit benches, 21 of those the
-runs under reset seeds. ``make gatesim`` runs
+The runner adds lines of its own when a job fails as a whole. It prints
+``top:build`` when the top level does not build, and ``unit:<bench>:make`` or
+``unit:<bench>:results`` when a bench's make fails or leaves no results, with
+``/reset_seed=<n>`` added for a run under a reset seed. A top-level simulation
+that stops early or does not run gives a line under its own name, which is
+``top:<module>``, ``top:<module>.<test>`` for a module in ``SPLIT_MODULES``
+(one simulation per test function) or ``top:<module>.seed<k>`` for a module
+in ``SEED_RUNS``. One that ends without a results file gives
+``top:<module>:results``, or ``top:<module>.seed<k>:results``.
+``make gatesim`` prints its cases as ``gate:<module>:<test>``.
+
+The suite holds 424 cases, 186 at the top level and 238 in the unit benches,
+67 of those the runs under reset seeds. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB
 bench, five of the descriptor cache's and six of the addressing unit's.
@@ -1738,6 +1800,11 @@ document, the index names that section.
    * - ``unit:addr:test_throughput``
      - Single-pass quads without conflicts at one per clock
      - microarchitecture
+   * - ``unit:addr:test_unloaded_data``
+     - Five fills of random words on the idle quad input and in every lane
+       field that no pass reads leave each sub-pass in the cycle and with the
+       bits of the run with zeros, and every run matches the model
+     - microarchitecture
 
 .. list-table:: Unit bench ``cache``
    :header-rows: 1
@@ -1912,6 +1979,11 @@ document, the index names that section.
    * - ``unit:cache:refetch_waits_past_fill_data_error_late_pending``
      - See Refetch watch in the cache bench
      - Data store errors, DR-28
+   * - ``unit:cache:one_cycle_reset``
+     - After a one-cycle reset, 80 random quads through the real miss table
+       with a bus-error line and a faulting page match the bench's line model
+       and leave no reference
+     - Clock and reset
 
 .. list-table:: Unit bench ``ctrl``
    :header-rows: 1
@@ -2111,6 +2183,16 @@ document, the index names that section.
    * - ``unit:filter:border_parity``
      - Flipped bits in the border copy give DATA_ERROR
      - Errors
+   * - ``unit:filter:unwritten_border_entries``
+     - Border colours written only for even sampler entries after reset. Null,
+       error, nearest and bilinear quads on every entry, with border texels
+       only on written ones, match the model, and no unwritten border word is
+       read
+     - Clock and reset
+   * - ``unit:filter:one_cycle_reset``
+     - After a one-cycle reset, nearest, bilinear, null and error quads under
+       stalls match the model
+     - Clock and reset
    * - ``unit:filter:review_rounded_weights``
      - An FP16 texel of weight 2^-24 beside 0.25 and R32F cancellation
      - Filtering, DR-19
@@ -2182,6 +2264,18 @@ document, the index names that section.
    * - Test
      - Checks
      - Covers
+   * - ``unit:miss:random_start``
+     - From random start values, a refetch and fills taken in the first cycle
+       after reset end as on a used table. After a reset with a refetch waiting
+       for its beats, the word it leaves does nothing before the next refetch,
+       also with an uncorrectable error, and no recorded address outlives the
+       reset
+     - Clock and reset, Reset in mid-traffic
+   * - ``unit:miss:refetch_reset_in_flight``
+     - A reset in each of six refetch states, then a refetch of another slot
+       and a fill of the refetched slot in the first cycle after it end as on a
+       fresh table, the refetch translating from the new page tables
+     - Reset in mid-traffic
    * - ``unit:miss:fills``
      - Fills translate, issue one two-beat AR each and end READY
      - Memory port
@@ -2241,6 +2335,22 @@ document, the index names that section.
      - A refetch whose word is lost while a fill owns the slot closes it with
        the data flag after the fill
      - Data store errors, DR-28
+   * - ``unit:miss:refetch_lost_before_translation``
+     - A refetch whose word is lost after its PENDING and before it translates
+       sends no translation and closes the line with the data flag, and the
+       next refetch takes only its own answer
+     - Data store errors, Reference counts and miss entries
+   * - ``unit:miss:refetch_close_held``
+     - A refetch that loses its word after its PENDING has its ERROR held
+       behind completed bursts, and a second refetch of the line is taken only
+       as that ERROR leaves (PENDING, ERROR, PENDING, READY, META_ERROR 1,
+       REFETCH 2)
+     - Data store errors, DR-29
+   * - ``unit:miss:refetch_fault_close_held``
+     - The same with a first refetch that translates and faults, whose ERROR
+       with the translation flag is held (PENDING, ERROR, PENDING, ERROR,
+       REFETCH 2, no META_ERROR)
+     - Data store errors, MMU port, DR-29
    * - ``unit:miss:meta_errors_together``
      - Two uncorrectable words in one cycle count META_ERROR twice
      - Control port and registers, Reference counts and miss entries
@@ -2268,6 +2378,12 @@ document, the index names that section.
    * - Test
      - Checks
      - Covers
+   * - ``unit:utlb:random_start``
+     - From random start values, lookups from the first cycle after reset walk
+       and answer as later ones do. After a reset with entries filled and two
+       walks out, every page walks again once and answers from the page tables
+       as they are after the reset
+     - Clock and reset, Reset in mid-traffic
    * - ``unit:utlb:hits_and_page_sizes``
      - A miss walks once and later lookups hit, 4 KiB and 64 KiB pages
      - MMU port
