@@ -13,7 +13,6 @@ from test_fault_corners import (
     ok_quad,
     park_table,
     parked_record,
-    results_of,
     unmap_page,
     wait_for,
     wait_parked,
@@ -753,6 +752,10 @@ async def use_park_slots(env, rng):
     """
     dut = env.dut
     marks = Marks(env)
+
+    def since(warp_id):
+        return [r for r in marks.results_since() if r.warp_id == warp_id]
+
     desc = Descriptor(fmt=RGBA8, width=64, height=64)
     await load_tables(env, [desc], [Sampler()])
     fault_xy = (rng.randrange(64), rng.randrange(56, 64))
@@ -783,7 +786,7 @@ async def use_park_slots(env, rng):
         env.send_warp(warps[warp_id])
     await wait_parked(env, PARK_SLOTS)
     await ClockCycles(dut.clk, 300)
-    early = {w: len(results_of(env, w)) for w in warps if len(results_of(env, w)) != fault_beat[w]}
+    early = {w: len(since(w)) for w in warps if len(since(w)) != fault_beat[w]}
     assert not early, f"parked warps that returned beats past their fault: {early}"
     table = await park_table(env)
     assert sorted(slot for slot, _, _ in table.values()) == list(range(PARK_SLOTS)), f"park slots {table}"
@@ -794,8 +797,8 @@ async def use_park_slots(env, rng):
     late = fault_warp(62, 0)
     expected.append(parked_record(env, late[0], parked=False))
     env.send_warp(late)
-    await wait_for(env, lambda: len(results_of(env, 62)) == 8, "the results of the seventeenth faulting warp")
-    assert results_of(env, 62)[0].status == XLATE_FAULT
+    await wait_for(env, lambda: len(since(62)) == 8, "the results of the seventeenth faulting warp")
+    assert since(62)[0].status == XLATE_FAULT
     records = await env.drain_faults()
     compare_by_unit(env, records, expected)
     infos = {slot: await env.read(park_info(slot)) for slot in range(PARK_SLOTS)}
@@ -816,7 +819,7 @@ async def use_park_slots(env, rng):
     await env.wait_done(40000)
     env.check()
     for warp_id in warps:
-        assert [r.beat for r in results_of(env, warp_id)] == list(range(8)), f"results of warp {warp_id}"
+        assert [r.beat for r in since(warp_id)] == list(range(8)), f"results of warp {warp_id}"
     assert (await env.read(REG_PARK_VALID)) == 0
     left = {slot: await env.read(park_info(slot) + offset) for slot in range(PARK_SLOTS) for offset in (0, 4, 8)}
     assert not any(left.values()), f"park registers of freed slots: {left}"
