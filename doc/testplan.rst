@@ -187,6 +187,10 @@ the last act of a test is counted.
        data-store errors), ``counter``, ``reset``
    * - ``test_prefetch``
      - ``inject`` (bus errors on table fetches), ``park``
+   * - ``test_first_use``
+     - ``reset``, ``park``, ``invalidate``, ``resource/fills_128``,
+       ``inject`` (bus errors on fills and table fetches, walk faults,
+       data-store and state errors)
    * - ``test_counters``, ``test_design_cases``, ``test_spec_registers``,
        ``test_spec_sampling``
      - no group of their own. They check rules of the interface
@@ -986,6 +990,137 @@ every burst before it reads IDLE. The module runs in about 5 s.
        waiting on AR is outstanding, and 1 once it has ended
      - ``top:test_spec_rules:test_idle_clear_with_table_fetch_outstanding``
 
+First use after reset
+=====================
+
+The top level is built with ``--x-initial unique`` and run with
+``+verilator+rand+reset+2`` and a seed taken from ``dv/run.py --seed``, so
+every flop without a reset and every RAM word starts at a random value that
+changes with the seed. ``test_first_use`` uses every resource that the
+interface specification names for the first time after a reset. A unit that
+reads a word before it has been written, or a control flop that relies on its
+initial value, then gives a wrong result, status, record or counter, and the
+scoreboard or the case catches it. Every case checks each result against the
+model, the fault records unit by unit as under Fault corners, and every error
+counter. BUS_ERROR, XLATE_FAULT and DESC_ERROR must equal the failing bursts,
+faulting walks and DESC_ERROR results that the ports showed since the reset,
+and the other counters must read zero unless the case injects their errors.
+Most cases end with ``finish``, so every warp slot, fill and walk must be free
+and STATUS must read IDLE at the end.
+
+Each case runs twice, as the table below pairs them. The first test starts
+from the first reset of its simulation, and its ``test_busy_reset_then_`` twin
+runs the same case after a reset in mid-traffic. That reset comes with four warps
+parked, the fault queue full and overflowed, a refetch held at the L2 model,
+eight walks held at the MMU model, and held as well every line fill that the
+block starts meanwhile (how many depends on the seed, 120 at most here because
+eight quads wait for the held walks). It lasts one, two or five cycles, chosen from the seed. Its
+first cycle is the access phase of the first of back-to-back reads of every
+mapped register and of the unmapped words beside them, which must return the
+reset values of the register map (PERF_CYCLES at most 2 in the first cycle
+and then rising with the cycles between reads). While the reads run, every
+ready output must be high and ``irq``, ``res_valid``, ``m_axi_arvalid`` and
+``mmu_req_valid`` low, and the 32 request credits must come on consecutive
+cycles from the fourth cycle at the latest.
+
+The shader ports can be used in the first cycle after reset, and
+``test_busy_reset_first_cycle_ports`` does so with a result credit in that
+cycle and beat 0 of a warp on the first request credit. An R beat or a walk
+response cannot be sent then, because no burst or walk is outstanding and such
+a response would be a protocol violation. That case checks instead that
+``m_axi_rready`` and ``mmu_rsp_ready`` are high from the first cycle on, and
+that the lines and pages that were in flight at the reset are fetched and
+walked again from the reset state without a refetch.
+
+Every case is its own cocotb test, so that a runner that gives each test
+function its own simulation runs them side by side, and each of them then
+starts from its own random power-on state. When the module runs as one
+simulation, only its first test starts from power-on. The later ones start
+from whatever the earlier tests left in the RAMs and in the flops without a
+reset, which the block must not rely on either.
+
+.. list-table:: First use after reset
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Case
+     - Test
+   * - every register read back to back from the first cycle after the first
+       reset of the simulation, before any write, and again after a one-cycle
+       reset, then one warp
+     - ``top:test_first_use:test_registers_first_cycles``
+   * - 32 warps, every beat a different quad of any op, accepted with
+       CTRL.ENABLE clear, so that every warp slot and request credit is taken
+       once before any quad issues. One beat of each warp has an index error,
+       and the 32 records must name 32 different warp slots. The same warp
+       ids then run once more.
+     - ``top:test_first_use:test_warp_slots_first_use``,
+       ``top:test_first_use:test_busy_reset_then_warp_slots``
+   * - 192 new lines, with every fill held until 128 are outstanding (one per
+       ARID) and then answered in a random order with interleaved beats. The
+       first line of the first quad lands with a double-bit error in every
+       word, so the first refetch after the reset starts with other fills in
+       flight. PERF_MISSES, PERF_RBEATS, the refetch AR to the line's PA,
+       DATA_DBE 1 and REFETCH 1.
+     - ``top:test_first_use:test_line_fills_first_use``,
+       ``top:test_first_use:test_busy_reset_then_line_fills``
+   * - the first line read after the reset lands with a double-bit error, with
+       three warps of new lines behind it. Then a line whose fill ends in
+       SLVERR has its state parity flipped while its quads wait behind a slow
+       fill, and is refetched from the repaired memory (one LINE_BUS record,
+       BUS_ERROR 1, STATE_PARITY 1, REFETCH 2, two refetch ARs).
+     - ``top:test_first_use:test_refetch_entry_first_use``,
+       ``top:test_first_use:test_busy_reset_then_refetch_entry``
+   * - the first TLB miss and hit on a 4 KiB page, then on a 64 KiB page from
+       another of its 4 KiB pages, with no walk for either hit. After a reset,
+       twelve misses on new pages of both sizes while the MMU model holds every
+       walk must put out exactly eight, with walk ids 0 to 7, and the pages
+       walked must be the pages used. After one more reset, 32 new pages fill
+       every TLB entry with exactly 32 walks and are then used again from
+       other lines. The entry to replace is free, so that second pass may
+       walk, but at most once per page.
+     - ``top:test_first_use:test_walks_first_use``,
+       ``top:test_first_use:test_busy_reset_then_walks``
+   * - the empty head, the first record read from the head, then 62 records
+       from the descriptor cache in every rejection the tables allow and one
+       LINE_BUS record fill the queue without OVERFLOW. A 65th record is
+       dropped (FAULTQ_OVERFLOW 1), and the 64 are drained and compared
+       before CLEAR_OVERFLOW.
+     - ``top:test_first_use:test_fault_queue_first_use``,
+       ``top:test_first_use:test_busy_reset_then_fault_queue``
+   * - REPLAY and CANCEL written to every park slot before any warp has
+       parked, and to the eight free slots while eight warps are parked. All
+       are ignored, and the warps that park later in those slots must stay
+       parked. All 16 slots are then used once, PARK_INFO and PARK_ADDR are
+       checked against the records, a 17th fault returns XLATE_FAULT, half of
+       the warps are replayed after the fix and half cancelled, and every park
+       register of a freed slot reads zero.
+     - ``top:test_first_use:test_park_slots_first_use``,
+       ``top:test_first_use:test_busy_reset_then_park_slots``
+   * - each INVALIDATE bit, and the three together, written as the first write
+       after a reset, which must complete with nothing fetched or walked, each
+       followed by one warp. Then 64 descriptors and 64 samplers each looked up
+       for the first time, with one failing descriptor block and one failing
+       sampler block. The first three warps are accepted with CTRL.ENABLE
+       clear while the L2 model holds every table fetch, so their fetches are
+       prefetches and must take every descriptor and sampler fetch ID, with
+       exactly 16 of each outstanding. They make no record, while BUS_ERROR
+       counts every failing burst.
+     - ``top:test_first_use:test_table_caches_first_use``,
+       ``top:test_first_use:test_busy_reset_then_table_caches``
+   * - 256 new lines, 16 in each set of each tag bank as ``tiles_in_set``
+       places them, so that every line of the texel cache can be taken without
+       a victim (PERF_MISSES 256, PERF_HITS 0), then the same lines again in
+       another order. The victim way is free, so the second pass is only held
+       to PERF_HITS and PERF_MISSES adding up to the lookups and PERF_MISSES
+       equal to the line fills.
+     - ``top:test_first_use:test_cache_lines_first_use``,
+       ``top:test_first_use:test_busy_reset_then_cache_lines``
+   * - the register reads after a reset in mid-traffic with a result credit in
+       the first cycle and beat 0 on the first request credit, then the lines
+       and pages that were in flight at the reset
+     - ``top:test_first_use:test_busy_reset_first_cycle_ports``
+
 Test names and the test index
 =============================
 
@@ -1003,7 +1138,7 @@ The runner adds lines of its own when a job fails as a whole:
 ``unit:<bench>:results`` when a bench's make fails or leaves no results, and
 ``top:<module>.<test>`` when the simulation of one case of a module that runs
 one simulation per case stops early or does not run. ``make gatesim`` prints its cases as
-``gate:<module>:<test>``. The suite holds 339 cases, 178 at the top level and
+``gate:<module>:<test>``. The suite holds 357 cases, 196 at the top level and
 161 in the unit benches. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB
@@ -1187,6 +1322,74 @@ document, the index names that section.
    * - ``top:test_fault_corners:test_bus_and_data_error_one_quad``
      - See Fault corners
      - Errors, Data store errors
+   * - ``top:test_first_use:test_registers_first_cycles``
+     - Every register reads its reset value from the first cycle after the
+       first reset, before any write (First use after reset)
+     - Clock and reset, Control port and registers
+   * - ``top:test_first_use:test_warp_slots_first_use``
+     - Every warp slot and request credit taken once with eight different beats
+       before any is used twice (First use after reset)
+     - Credits, Clock and reset
+   * - ``top:test_first_use:test_line_fills_first_use``
+     - 128 line fills outstanding from reset, answered in a random order, with
+       the first refetch among them (First use after reset)
+     - Memory port, Data store errors
+   * - ``top:test_first_use:test_refetch_entry_first_use``
+     - The refetch entry on the first line read after reset and on a line
+       filled with SLVERR (First use after reset)
+     - Data store errors
+   * - ``top:test_first_use:test_walks_first_use``
+     - The first TLB miss and hit of each page size, eight walks with every walk
+       id, and every TLB entry (First use after reset)
+     - MMU port
+   * - ``top:test_first_use:test_fault_queue_first_use``
+     - The fault queue from empty to full, one record dropped, drained in order
+       (First use after reset)
+     - Fault queue
+   * - ``top:test_first_use:test_park_slots_first_use``
+     - Commands to park slots never used are ignored, then every slot parks
+       once (First use after reset)
+     - Park slots, Fault parking and replay
+   * - ``top:test_first_use:test_table_caches_first_use``
+     - Each invalidate first after reset, every descriptor and sampler entry's
+       first lookup, failing prefetches (First use after reset)
+     - Control port and registers, Memory port
+   * - ``top:test_first_use:test_cache_lines_first_use``
+     - 256 new lines over every set of every tag bank, then all of them again
+       (First use after reset)
+     - Ordering and shared resources, Control port and registers
+   * - ``top:test_first_use:test_busy_reset_first_cycle_ports``
+     - A result credit and an APB read in the first cycle after a reset in
+       mid-traffic, a warp on the first credit (First use after reset)
+     - Reset in mid-traffic, Clock and reset
+   * - ``top:test_first_use:test_busy_reset_then_warp_slots``
+     - The warp slot case after a reset in mid-traffic (First use after reset)
+     - Reset in mid-traffic, Credits
+   * - ``top:test_first_use:test_busy_reset_then_line_fills``
+     - The line fill case after a reset in mid-traffic (First use after reset)
+     - Reset in mid-traffic, Memory port
+   * - ``top:test_first_use:test_busy_reset_then_refetch_entry``
+     - The refetch entry case after a reset in mid-traffic (First use after
+       reset)
+     - Reset in mid-traffic, Data store errors
+   * - ``top:test_first_use:test_busy_reset_then_walks``
+     - The walk case after a reset in mid-traffic (First use after reset)
+     - Reset in mid-traffic, MMU port
+   * - ``top:test_first_use:test_busy_reset_then_fault_queue``
+     - The fault queue case after a reset that left the queue full (First use
+       after reset)
+     - Reset in mid-traffic, Fault queue
+   * - ``top:test_first_use:test_busy_reset_then_park_slots``
+     - The park slot case after a reset that dropped four parked warps (First
+       use after reset)
+     - Reset in mid-traffic, Park slots
+   * - ``top:test_first_use:test_busy_reset_then_table_caches``
+     - The table cache case after a reset in mid-traffic (First use after
+       reset)
+     - Reset in mid-traffic, Control port and registers
+   * - ``top:test_first_use:test_busy_reset_then_cache_lines``
+     - The cache line case after a reset in mid-traffic (First use after reset)
+     - Reset in mid-traffic, Ordering and shared resources
    * - ``top:test_head_check:test_double_bit_error_bad_tag``
      - See Limits and refetch causes
      - Data store errors

@@ -5,8 +5,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from model.sample import SAMPLE, SAMPLE_BIAS, SAMPLE_GRAD, SAMPLE_LOD
-from model.texture import MIP_LINEAR, RGB10A2, RGBA8, RGBA16F, Descriptor, Sampler
-from model.tmu import BUS_ERROR, DESC_ERROR, FAULT_LINE_BUS, OK, XLATE_FAULT, Record
+from model.texture import MIP_LINEAR, RGB10A2, RGBA8, RGBA16F, Descriptor, Sampler, element_address
+from model.tmu import BUS_ERROR, DESC_ERROR, FAULT_LINE_BUS, XLATE_FAULT, Record
 from test_fault_corners import (
     compare_by_unit,
     line_at,
@@ -37,6 +37,7 @@ from tmu_env.env import (
     REG_PARK_CMD,
     REG_PARK_VALID,
     REG_PERF_CYCLES,
+    REG_PERF_HITS,
     REG_PERF_MISSES,
     REG_PERF_QUADS,
     REG_PERF_RBEATS,
@@ -62,9 +63,13 @@ from tmu_env.memory import RESP_OKAY, RESP_SLVERR
 from tmu_env.mmu import PAGE_4K, PAGE_64K
 from tmu_env.shader import WARP_SLOTS
 from tmu_env.stimulus import ALL_OPS, beat, random_quad, warp
+from tmu_env.tiles import tile_va, tiles_in_set
 
 LINE_FILL_IDS = 128
 WALK_IDS = 8
+CACHE_LINES = 256
+SETS_PER_BANK = 4
+TLB_ENTRIES = 32
 PARK_SLOTS = 16
 QUEUE_DEPTH = 64
 OVERFLOW = 1 << 8
@@ -79,6 +84,8 @@ HELD = 10**6
 DESC_ENTRIES = 64
 SAMP_ENTRIES = 64
 TABLE_BLOCK = 64
+DESC_FETCH_IDS = range(0xC0, 0xD0)
+SAMP_FETCH_IDS = range(0xD0, 0xE0)
 # addresses next to mapped ones, and the words PARK_INFO leaves out of each slot
 UNMAPPED = [0x00C, 0x01C, 0x02C, 0x034, 0x04C, 0x064, 0x07C, 0x088, 0x0FC, 0x238, 0x27C, 0x284, 0x2FC, 0x314,
             0x800, 0xFFC] + [0x10C + 16 * k for k in range(PARK_SLOTS)]
@@ -193,13 +200,13 @@ async def check_fault_counters(env, marks, expected=None, note=""):
     await check_error_counters(env, {n: v for n, v in want.items() if v}, note)
 
 
-def beat_of(env, quad, warp_id=0, number=0):
+def beat_of(quad, warp_id=0, number=0):
     return beat(warp_id, number, **quad)
 
 
 def line_of(env, quad, lane=0):
     """VA, PA and bytes of the line that lane reads first."""
-    prediction = env.model.predict(beat_of(env, quad))
+    prediction = env.model.predict(beat_of(quad))
     keys = sorted(key for key in prediction.texels if key[2] == lane)
     va = prediction.texels[keys[0]][0]
     pa = env.mmu.translate(va)
@@ -218,10 +225,9 @@ class PortWatch:
     READY = ("pready", "m_axi_rready", "mmu_rsp_ready")
     QUIET = ("irq", "res_valid", "m_axi_arvalid", "mmu_req_valid")
 
-    def __init__(self, dut, cycles, quiet=True):
+    def __init__(self, dut, cycles):
         self.dut = dut
         self.cycles = cycles
-        self.quiet = quiet
         self.wrong = []
         self.req_credits = []
         self.res_credits = []
@@ -235,10 +241,9 @@ class PortWatch:
             for name in self.READY:
                 if int(getattr(dut, name).value) != 1:
                     self.wrong.append(f"{name} low in cycle {cycle}")
-            if self.quiet:
-                for name in self.QUIET:
-                    if int(getattr(dut, name).value) != 0:
-                        self.wrong.append(f"{name} high in cycle {cycle}")
+            for name in self.QUIET:
+                if int(getattr(dut, name).value) != 0:
+                    self.wrong.append(f"{name} high in cycle {cycle}")
             if dut.req_credit.value == 1:
                 self.req_credits.append(cycle)
             if dut.res_credit.value == 1:
@@ -305,7 +310,7 @@ def check_sweep(seen, released, status=STATUS_IDLE):
         f"PERF_CYCLES rose by {last - first} over {last_cycle - first_cycle} cycles")
 
 
-async def sweep_after_reset(env, cycles=1, status=STATUS_IDLE, on_release=None, quiet=True):
+async def sweep_after_reset(env, cycles=1, status=STATUS_IDLE, on_release=None):
     """A reset whose first cycle is the access phase of the first of back-to-back reads of every register.
 
     Returns the port watch, which has seen the first cycles after the reset.
@@ -322,7 +327,7 @@ async def sweep_after_reset(env, cycles=1, status=STATUS_IDLE, on_release=None, 
     await ClockCycles(dut.clk, 2)
     await env.reset(cycles=cycles, on_release=release)
     released = env.clock.now
-    watch = PortWatch(dut, 2 * len(addresses) + 8, quiet)
+    watch = PortWatch(dut, 2 * len(addresses) + 8)
     seen = await read_back_to_back(env, addresses)
     await watch.task
     assert not watch.wrong, f"ports in the first cycles after reset: {watch.wrong[:6]}"
@@ -441,7 +446,7 @@ async def use_line_fills(env, rng):
 
     reached = [fills for _, fills, why in memory.hold_log if why == "reached"]
     arids = {arid for _, arid, _, _ in memory.ar_log[marks.ars :] if arid < REFETCH_ID}
-    lines = {line for quad in quads for line in env.model.predict(beat_of(env, quad)).lines}
+    lines = {line for quad in quads for line in env.model.predict(beat_of(quad)).lines}
     misses, rbeats = await env.read(REG_PERF_MISSES), await env.read(REG_PERF_RBEATS)
     refetches = marks.refetches()
     dut._log.info(f"hold {memory.hold_log}, {len(arids)} ARIDs, {len(lines)} lines, PERF_MISSES {misses},"
@@ -463,6 +468,54 @@ async def test_line_fills_first_use(dut):
     """Every one of the 128 line fills used for the first time, and the first refetch with fills in flight."""
     env, rng = await fresh_env(dut, 1702)
     await use_line_fills(env, rng)
+
+
+def lines_quad(desc, tiles):
+    """SAMPLE_LOD with lane l at one texel of the line of tiles[l] of level 0."""
+    s = [(8 * tx + 2.5) / desc.width for tx, _ in tiles]
+    t = [(4 * ty + 1.5) / desc.height for _, ty in tiles]
+    return dict(op=SAMPLE_LOD, s=s, t=t)
+
+
+async def use_cache_lines(env, rng):
+    """256 new lines, 16 in each set of each tag bank, then all of them again in another order.
+
+    The victim way is free, so the second pass may miss, but every lookup is a hit or a
+    miss and every miss is one line fill.
+    """
+    dut = env.dut
+    marks = Marks(env)
+    desc = Descriptor(fmt=RGBA8, width=1024, height=256)
+    await load_tables(env, [desc], [Sampler()], page=PAGE_64K)
+    tiles = []
+    for bank in ((0, 0), (1, 0), (0, 1), (1, 1)):
+        for target in range(SETS_PER_BANK):
+            tiles += tiles_in_set(desc, bank, target, range(desc.height // 4), CACHE_LINES // 16)
+    assert len({tile_va(desc, tile) for tile in tiles}) == CACHE_LINES
+    lookups = 0
+    for number in range(2):
+        rng.shuffle(tiles)
+        quads = [lines_quad(desc, tiles[4 * n : 4 * n + 4]) for n in range(CACHE_LINES // 4)]
+        env.send_quads(quads, first_warp_id=rng.randrange(64))
+        await env.wait_done(40000)
+        env.check()
+        lookups += CACHE_LINES
+        hits, misses = await env.read(REG_PERF_HITS), await env.read(REG_PERF_MISSES)
+        fills = sum(1 for _, arid, _, _ in env.memory.ar_log[marks.ars :] if arid < REFETCH_ID)
+        dut._log.info(f"pass {number}: PERF_HITS {hits}, PERF_MISSES {misses}, {fills} line fills")
+        assert hits + misses == lookups, f"PERF_HITS {hits} and PERF_MISSES {misses} for {lookups} lookups"
+        assert misses == fills, f"PERF_MISSES {misses} for {fills} line fills"
+        if number == 0:
+            assert (hits, misses) == (0, CACHE_LINES), f"first pass on new lines: PERF_HITS {hits}, PERF_MISSES {misses}"
+    await env.finish()
+    await check_fault_counters(env, marks, note="cache lines:")
+
+
+@cocotb.test()
+async def test_cache_lines_first_use(dut):
+    """256 new lines spread evenly over the sets of every tag bank, then all of them again."""
+    env, rng = await fresh_env(dut, 1717)
+    await use_cache_lines(env, rng)
 
 
 async def use_refetch_entry(env, rng):
@@ -546,8 +599,6 @@ def page_quads(desc, count, first_row=0, step=None):
 
 
 def line_va(desc, x, y):
-    from model.texture import element_address
-
     va, size = element_address(desc, 0, 0, x, y)
     return va & ~0x7F, size
 
@@ -565,6 +616,21 @@ def same_page_quad(desc, quad_xy, shift):
                 continue
             return texel_quad(desc, x, y), va
     raise AssertionError("no other line in the page")
+
+
+def neighbour_quad(desc, quad, shift):
+    """A quad on another line of the same page, and for a 64 KiB page on another of its 4 KiB pages."""
+    x = int(quad["s"][0] * desc.width)
+    y = int(quad["t"][0] * desc.height)
+    va, _ = line_va(desc, x, y)
+    for dx, dy in ((8, 0), (-8, 0), (0, 4), (0, -4), (0, 8), (0, -8), (0, 16), (0, -16)):
+        nx, ny = x + dx, y + dy
+        if not (0 <= nx < desc.width and 0 <= ny < desc.height):
+            continue
+        other, _ = line_va(desc, nx, ny)
+        if other >> shift == va >> shift and (shift == 12 or other >> 12 != va >> 12):
+            return texel_quad(desc, nx, ny)
+    raise AssertionError(f"no other line in the page of {va:#x}")
 
 
 async def run_one(env, quad, warp_id, desc_index):
@@ -621,9 +687,33 @@ async def use_walks(env, rng):
     await env.wait_done(20000)
     await env.finish()
     walked = set(marks.walked_pages())
-    pages = {env.model.predict(beat_of(env, q)).lines[0] >> 12 for q in quads}
+    pages = {env.model.predict(beat_of(q)).lines[0] >> 12 for q in quads}
     assert walked == pages, f"{len(walked)} pages walked for {len(pages)} pages used"
     await check_fault_counters(env, marks, note="eight walks:")
+
+    # every TLB entry: 32 pages from reset, then each of them again from another line
+    marks = await reset_again(env)
+    await env.set_counts(2, 1)
+    small = page_quads(small_pages, TLB_ENTRIES // 2, rng.randrange(8))
+    large = page_quads(large_pages, TLB_ENTRIES // 2, 0, PAGE_64K)
+    quads = [dict(q, desc=0) for q in small] + [dict(q, desc=1) for q in large]
+    rng.shuffle(quads)
+    env.send_quads(quads, first_warp_id=rng.randrange(64))
+    await env.wait_done(20000)
+    env.check()
+    first_pass = len(marks.walked_pages())
+    again = [dict(neighbour_quad(small_pages, q, 12), desc=0) for q in small]
+    again += [dict(neighbour_quad(large_pages, q, 16), desc=1) for q in large]
+    rng.shuffle(again)
+    env.send_quads(again, first_warp_id=rng.randrange(64))
+    await env.wait_done(20000)
+    await env.finish()
+    second_pass = len(marks.walked_pages()) - first_pass
+    dut._log.info(f"{first_pass} walks for {TLB_ENTRIES} pages, {second_pass} walks when they were used again")
+    assert first_pass == TLB_ENTRIES, f"{first_pass} walks for {TLB_ENTRIES} new pages"
+    # the entry to replace is free, so the second pass may walk, but never more than once per page
+    assert second_pass <= TLB_ENTRIES
+    await check_fault_counters(env, marks, note="every TLB entry:")
 
 
 @cocotb.test()
@@ -912,18 +1002,42 @@ async def use_table_caches(env, rng, first_reset_done=False):
                           samp=samp_index, s=[(x + 0.5 + d) / desc.width for d in (0, 1, 0, 1)],
                           t=[(y + 0.5 + d) / desc.height for d in (0, 0, 1, 1)], lod=[0.0] * 4))
     warp_ids = rng.sample(range(64), len(quads) // 8)
-    for number, warp_id in enumerate(warp_ids[:2]):
+
+    # the hints of three warps with the L2 model holding every table fetch, so every fetch ID is taken once
+    memory = env.memory
+    latency = memory.latency
+    memory.latency = HELD
+    env.driver.pause_chance = 0.75
+    most = {DESC_FETCH_IDS[0]: 0, SAMP_FETCH_IDS[0]: 0}
+
+    def on_ar(kind, burst):
+        if kind == "ar" and burst.arid >= DESC_FETCH_IDS[0]:
+            kind_of = burst.arid & ~0xF
+            most[kind_of] = max(most[kind_of], sum(1 for b in memory.pending if b.arid & ~0xF == kind_of))
+
+    memory.listeners.append(on_ar)
+    for number, warp_id in enumerate(warp_ids[:3]):
         env.send_warp(warp(warp_id, quads[8 * number : 8 * number + 8]))
-    await wait_for(env, lambda: env.driver.sent and not env.driver.busy, "the first two warps accepted", 2000)
+    await wait_for(env, lambda: not env.driver.busy, "the first three warps accepted", 2000)
+    await ClockCycles(dut.clk, 200)
+    memory.listeners.remove(on_ar)
+    ids = {arid for _, arid, _, _ in memory.ar_log[marks.ars :]}
+    dut._log.info(f"table fetch IDs used while held {sorted(hex(i) for i in ids)}, most outstanding"
+                  f" {[(hex(k), v) for k, v in most.items()]}")
+    assert ids == set(DESC_FETCH_IDS) | set(SAMP_FETCH_IDS), f"fetch IDs while the L2 model held them {sorted(ids)}"
+    assert list(most.values()) == [len(DESC_FETCH_IDS), len(SAMP_FETCH_IDS)], f"table fetches outstanding {most}"
+    for burst in memory.pending:
+        burst.ready_cycle = env.clock.now + rng.randrange(64)
+    memory.latency = latency
+    env.driver.pause_chance = 0.0
     await ClockCycles(dut.clk, 300)
     prefetches = [(cycle, arid) for cycle, arid, _, _ in env.memory.ar_log[marks.ars :] if arid >= 0xC0]
     failed = marks.failed_bursts(line_fills=False)
     dut._log.info(f"{len(prefetches)} table fetches with issue held, {len(failed)} failed")
-    assert prefetches, "no prefetch with CTRL.ENABLE clear"
     assert (await env.read(REG_FAULTQ_STATUS)) == 0, "a prefetch made a record"
     await check_fault_counters(env, marks, note="prefetches:")
     await env.write(REG_CTRL, 1)
-    for number, warp_id in enumerate(warp_ids[2:], start=2):
+    for number, warp_id in enumerate(warp_ids[3:], start=3):
         env.send_warp(warp(warp_id, quads[8 * number : 8 * number + 8]))
     await env.wait_done(40000)
     env.check()
@@ -1008,7 +1122,7 @@ async def busy_reset(dut, base, on_release=None, status=STATUS_IDLE):
     env.send_warp(warp(62, [dict(texel_quad(big, 5, y), desc=1) for y in (0, 40, 80, 120, 160, 200, 240, 255)]))
     await env.wait_done(20000)
     env.check()
-    line = Line(env, beat_of(env, target))
+    line = Line(env, beat_of(target))
     assert DataStore(dut).corrupt_line(line.data, [5, 44], **ALL_WORDS), "the line is not in the data store"
 
     # four parked warps and a full, overflowed fault queue
@@ -1152,3 +1266,11 @@ async def test_busy_reset_then_table_caches(dut):
     """Each invalidate first after reset and both table caches from empty, after a reset in mid-traffic."""
     env, rng, _ = await busy_reset(dut, 1716)
     await use_table_caches(env, rng, first_reset_done=True)
+
+
+@cocotb.test()
+async def test_busy_reset_then_cache_lines(dut):
+    """256 new lines over every set after a reset in mid-traffic."""
+    env, rng, _ = await busy_reset(dut, 1718)
+    await env.start_tables()
+    await use_cache_lines(env, rng)
