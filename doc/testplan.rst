@@ -1008,20 +1008,22 @@ and the other counters must read zero unless the case injects their errors.
 Most cases end with ``finish``, so every warp slot, fill and walk must be free
 and STATUS must read IDLE at the end.
 
-Each case runs twice, as the table below pairs them. The first test starts
-from the first reset of its simulation, and its ``test_busy_reset_then_`` twin
-runs the same case after a reset in mid-traffic. That reset comes with four warps
+Each case runs twice, as the table below pairs them. The first test starts from
+the first reset of its simulation, and its ``test_busy_reset_then_`` twin runs
+the same case after a reset in mid-traffic. That reset comes with four warps
 parked, the fault queue full and overflowed, a refetch held at the L2 model,
-eight walks held at the MMU model, and held as well every line fill that the
-block starts meanwhile (how many depends on the seed, 120 at most here because
-eight quads wait for the held walks). It lasts one, two or five cycles, chosen from the seed. Its
-first cycle is the access phase of the first of back-to-back reads of every
-mapped register and of the unmapped words beside them, which must return the
-reset values of the register map (PERF_CYCLES at most 2 in the first cycle
-and then rising with the cycles between reads). While the reads run, every
-ready output must be high and ``irq``, ``res_valid``, ``m_axi_arvalid`` and
-``mmu_req_valid`` low, and the 32 request credits must come on consecutive
-cycles from the fourth cycle at the latest.
+eight walks held at the MMU model and 120 line fills held as well, so that
+every miss entry is in use. The new lines of those fills are spread over the
+sets of every tag bank as ``tiles_in_set`` places them, so that no set locks
+all its ways and stops the lookups before the fills have gone out. It lasts
+one, two or five cycles, chosen from the seed. Its first cycle is the access
+phase of the first of back-to-back reads of every mapped register and of the
+unmapped words beside them, which must return the reset values of the register
+map (PERF_CYCLES at most 2 in the first cycle and then rising with the cycles
+between reads). While the reads run, every ready output must be high and
+``irq``, ``res_valid``, ``m_axi_arvalid`` and ``mmu_req_valid`` low, and the 32
+request credits must come on consecutive cycles from the fourth cycle at the
+latest.
 
 The shader ports can be used in the first cycle after reset, and
 ``test_busy_reset_first_cycle_ports`` does so with a result credit in that

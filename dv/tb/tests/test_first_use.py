@@ -63,11 +63,12 @@ from tmu_env.memory import RESP_OKAY, RESP_SLVERR
 from tmu_env.mmu import PAGE_4K, PAGE_64K
 from tmu_env.shader import WARP_SLOTS
 from tmu_env.stimulus import ALL_OPS, beat, random_quad, warp
-from tmu_env.tiles import tile_va, tiles_in_set
+from tmu_env.tiles import set_of, tile_va, tiles_in_set
 
 LINE_FILL_IDS = 128
 WALK_IDS = 8
 CACHE_LINES = 256
+WAYS = 16
 SETS_PER_BANK = 4
 TLB_ENTRIES = 32
 PARK_SLOTS = 16
@@ -1140,11 +1141,35 @@ async def busy_reset(dut, base, on_release=None, status=STATUS_IDLE):
     env.send_warp(warp(20, [target] * 8))
     await wait_for(env, lambda: any(b.arid == REFETCH_ID for b in memory.pending), "the refetch AR", 5000)
     mmu.latency = HELD
-    env.send_warp(warp(21, [dict(q, desc=2) for q in page_quads(walked, WALK_IDS)]))
+    walk_quads = page_quads(walked, WALK_IDS)
+    walk_texels = [(int(q["s"][0] * walked.width), int(q["t"][0] * walked.height)) for q in walk_quads]
+    env.send_warp(warp(21, [dict(q, desc=2) for q in walk_quads]))
     await wait_for(env, lambda: len(mmu.pending) >= WALK_IDS, "eight walks outstanding", 5000)
-    quads = distinct_line_quads(big, 48, rng)
-    for number in range(6):
-        env.send_warp(warp(22 + number, [dict(q, desc=1) for q in quads[8 * number : 8 * number + 8]]))
+    # the fill lines are spread over the sets so that no set locks all its ways and stops the lookups, and
+    # with the eight lines that wait for walks they take every miss entry
+    warm = {(0, y // 4) for y in (0, 40, 80, 120, 160, 200, 240, 255)}
+    locked = {}
+    for quad_desc, (x, y) in [(walked, xy) for xy in walk_texels] + [(small, (21, 13))]:
+        group = ((x // 8) % 2, (y // 4) % 2), set_of(line_va(quad_desc, x, y)[0])
+        locked[group] = locked.get(group, 0) + 1
+    room = {}
+    for bank in ((0, 0), (1, 0), (0, 1), (1, 1)):
+        for target in range(SETS_PER_BANK):
+            room[(bank, target)] = WAYS - 1 - locked.get((bank, target), 0)
+    wanted = LINE_FILL_IDS - WALK_IDS
+    share = {group: min(wanted // len(room), free) for group, free in room.items()}
+    for group in sorted(room, key=lambda g: room[g] - share[g], reverse=True):
+        if sum(share.values()) >= wanted:
+            break
+        share[group] += 1
+    tiles = []
+    for (bank, target), count in share.items():
+        found = tiles_in_set(big, bank, target, range(big.height // 4), count + 2)
+        tiles += [tile for tile in found if tile not in warm][:count]
+    rng.shuffle(tiles)
+    quads = [dict(lines_quad(big, tiles[n : n + 4]), desc=1) for n in range(0, len(tiles) - 3, 4)]
+    for number in range(0, len(quads), 8):
+        env.send_warp(warp(22 + number // 8, quads[number : number + 8]))
     fills, stable = 0, 0
     for _ in range(6000):
         await RisingEdge(dut.clk)
@@ -1163,7 +1188,7 @@ async def busy_reset(dut, base, on_release=None, status=STATUS_IDLE):
     )
     dut._log.info(f"reset with {state}")
     assert state["refetches"] == 1 and state["walks"] == WALK_IDS and state["parked"] == 4, state
-    assert state["queue"] == QUEUE_DEPTH | OVERFLOW and state["fills"] > 0, state
+    assert state["queue"] == QUEUE_DEPTH | OVERFLOW and state["fills"] == LINE_FILL_IDS - WALK_IDS, state
 
     def release():
         if on_release is not None:
