@@ -1022,8 +1022,8 @@ unmapped words beside them, which must return the reset values of the register
 map (PERF_CYCLES at most 2 in the first cycle and then rising with the cycles
 between reads). While the reads run, every ready output must be high and
 ``irq``, ``res_valid``, ``m_axi_arvalid`` and ``mmu_req_valid`` low, and the 32
-request credits must come on consecutive cycles from the fourth cycle at the
-latest.
+request credits must come on consecutive cycles, the first of them no later
+than the fourth cycle.
 
 The shader ports can be used in the first cycle after reset, and
 ``test_busy_reset_first_cycle_ports`` does so with a result credit in that
@@ -1058,8 +1058,9 @@ reset, which the block must not rely on either.
        ids then run once more.
      - ``top:test_first_use:test_warp_slots_first_use``,
        ``top:test_first_use:test_busy_reset_then_warp_slots``
-   * - 192 new lines, with every fill held until 128 are outstanding (one per
-       ARID) and then answered in a random order with interleaved beats. The
+   * - 192 new lines, twelve in each set so that no set locks all its ways,
+       with every fill held until 128 are outstanding (one per ARID) and then
+       answered in a random order with interleaved beats. The
        first line of the first quad lands with a double-bit error in every
        word, so the first refetch after the reset starts with other fills in
        flight. PERF_MISSES, PERF_RBEATS, the refetch AR to the line's PA,

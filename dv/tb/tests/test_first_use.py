@@ -68,6 +68,7 @@ from tmu_env.tiles import set_of, tile_va, tiles_in_set
 LINE_FILL_IDS = 128
 WALK_IDS = 8
 CACHE_LINES = 256
+FILL_LINES = 192
 WAYS = 16
 SETS_PER_BANK = 4
 TLB_ENTRIES = 32
@@ -191,7 +192,7 @@ async def reset_again(env, cycles=2):
 
 
 async def check_fault_counters(env, marks, expected=None, note=""):
-    """DESC_ERROR, BUS_ERROR and XLATE_FAULT against what the ports showed since the marks, the rest as given or zero."""
+    """DESC_ERROR, BUS_ERROR and XLATE_FAULT against the ports since the marks, the rest as given or zero."""
     want = {
         CNT_DESC_ERROR: sum(1 for r in marks.results_since() if r.status == DESC_ERROR),
         CNT_BUS_ERROR: len(marks.failed_bursts()),
@@ -341,7 +342,7 @@ async def sweep_after_reset(env, cycles=1, status=STATUS_IDLE, on_release=None):
 
 # Warp slots and request credits
 
-def slot_quads(rng, fault_beat, desc_count):
+def slot_quads(rng, desc_count, fault_beat=None):
     """Eight different quads of any op, with an index error on fault_beat so that its record names the warp slot."""
     quads = []
     for number in range(8):
@@ -366,7 +367,7 @@ async def use_warp_slots(env, rng):
     await wait_for(env, lambda: env.driver.pulses_since_reset >= WARP_SLOTS, "32 request credits after reset", 100)
     assert env.driver.credits == WARP_SLOTS, f"the shader holds {env.driver.credits} request credits after reset"
     warp_ids = rng.sample(range(64), WARP_SLOTS)
-    warps = [warp(warp_id, slot_quads(rng, number % 8, len(textures))) for number, warp_id in enumerate(warp_ids)]
+    warps = [warp(warp_id, slot_quads(rng, len(textures), number % 8)) for number, warp_id in enumerate(warp_ids)]
     for beats in warps:
         env.send_warp(beats)
     last = warps[-1][-1]
@@ -394,7 +395,7 @@ async def use_warp_slots(env, rng):
     await check_fault_counters(env, marks, note="warp slots:")
 
     # every slot and credit again, now in use while results return
-    second = [warp(warp_id, slot_quads(rng, 8, len(textures))) for warp_id in warp_ids]
+    second = [warp(warp_id, slot_quads(rng, len(textures))) for warp_id in warp_ids]
     for beats in second:
         env.send_warp(beats)
     await env.wait_done(40000)
@@ -425,7 +426,13 @@ async def use_line_fills(env, rng):
     memory.latency, memory.jitter, memory.interleave = 256, 64, True
     desc = Descriptor(fmt=RGBA8, width=1024, height=512)
     await load_tables(env, [desc], [Sampler()], page=PAGE_64K)
-    quads = distinct_line_quads(desc, 48, rng)
+    # twelve new lines in each set, so that the held fills never lock every way of a set and stop the lookups
+    tiles = []
+    for bank in ((0, 0), (1, 0), (0, 1), (1, 1)):
+        for target in range(SETS_PER_BANK):
+            tiles += tiles_in_set(desc, bank, target, range(desc.height // 4), FILL_LINES // 16)
+    rng.shuffle(tiles)
+    quads = [lines_quad(desc, tiles[n : n + 4]) for n in range(0, FILL_LINES, 4)]
     va, pa, data = line_of(env, quads[0])
     first, second = rng.sample(range(64), 2)
     landing = cocotb.start_soon(DataStore(dut).corrupt_landing(data, [first, second], limit=20000))
@@ -447,6 +454,15 @@ async def use_line_fills(env, rng):
 
     reached = [fills for _, fills, why in memory.hold_log if why == "reached"]
     arids = {arid for _, arid, _, _ in memory.ar_log[marks.ars :] if arid < REFETCH_ID}
+    assert memory.hold_log, "the L2 model's hold never ended"
+    end = memory.hold_log[-1][0]
+    held = [addr for cycle, arid, addr, _ in memory.ar_log[marks.ars :] if arid < REFETCH_ID and cycle <= end]
+    groups = {}
+    for addr in held:
+        group = set_group(desc, env.line_va(addr))
+        groups[group] = groups.get(group, 0) + 1
+    dut._log.info(f"fills by tag bank and set when the hold ended: {sorted(groups.items())}")
+    assert max(groups.values()) < WAYS, f"a set was locked by held fills: {sorted(groups.items())}"
     lines = {line for quad in quads for line in env.model.predict(beat_of(quad)).lines}
     misses, rbeats = await env.read(REG_PERF_MISSES), await env.read(REG_PERF_RBEATS)
     refetches = marks.refetches()
@@ -469,6 +485,13 @@ async def test_line_fills_first_use(dut):
     """Every one of the 128 line fills used for the first time, and the first refetch with fills in flight."""
     env, rng = await fresh_env(dut, 1702)
     await use_line_fills(env, rng)
+
+
+def set_group(desc, va):
+    """(tag bank, set) of a line of level 0 of a 2D RGBA8 texture, as tiles_in_set counts them."""
+    tile = (va - desc.base) // 128
+    tiles_x = desc.width // 8
+    return ((tile % tiles_x) % 2, (tile // tiles_x) % 2), set_of(va)
 
 
 def lines_quad(desc, tiles):
@@ -507,7 +530,7 @@ async def use_cache_lines(env, rng):
         assert hits + misses == lookups, f"PERF_HITS {hits} and PERF_MISSES {misses} for {lookups} lookups"
         assert misses == fills, f"PERF_MISSES {misses} for {fills} line fills"
         if number == 0:
-            assert (hits, misses) == (0, CACHE_LINES), f"first pass on new lines: PERF_HITS {hits}, PERF_MISSES {misses}"
+            assert (hits, misses) == (0, CACHE_LINES), f"first pass: PERF_HITS {hits}, PERF_MISSES {misses}"
     await env.finish()
     await check_fault_counters(env, marks, note="cache lines:")
 
@@ -543,7 +566,7 @@ async def use_refetch_entry(env, rng):
     assert landing.done(), "the first line never landed"
     refetches = marks.refetches()
     later = [cycle for cycle, arid, _, _ in memory.ar_log[marks.ars :] if arid < REFETCH_ID]
-    dut._log.info(f"first refetch {[(c, hex(a)) for c, a in refetches]}, line fills in cycles {later[:4]}..{later[-1:]}")
+    dut._log.info(f"first refetch {[(c, hex(a)) for c, a in refetches]}, line fills {later[:4]}..{later[-1:]}")
     assert [addr for _, addr in refetches] == [pa], f"refetch ARs {refetches}, expected one to {pa:#x}"
     await check_fault_counters(env, marks, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, "first refetch:")
 
@@ -730,7 +753,7 @@ CENTRE = dict(s=[0.1, 0.4, 0.6, 0.9], t=[0.2, 0.7, 0.3, 0.8])
 
 
 def fault_tables():
-    """Descriptor 0 good, 1 invalid, 2 and 3 in a block that fails; sampler 0 good, 1 invalid, 4 to 7 in a failing block."""
+    """Descriptor 0 good, 1 invalid, 2 and 3 in a failing block, sampler 0 good, 1 invalid, 4 to 7 in a failing block."""
     textures = [Descriptor(fmt=RGBA8, width=64, height=64), Descriptor(fmt=RGBA8, width=64, height=64, valid=0),
                 Descriptor(fmt=RGBA8, width=64, height=64), Descriptor(fmt=RGBA8, width=64, height=64)]
     samplers = [Sampler(), Sampler(max_aniso=0)] + [Sampler(mag_linear=1, min_linear=1)] * 6
@@ -967,7 +990,8 @@ async def use_table_caches(env, rng, first_reset_done=False):
     for desc in textures:
         env.layout.place_texture(desc)
     check = [dict(texel_quad(textures[n], 1 + n, 2), desc=n) for n in range(8)]
-    for number, bits in enumerate((INV_TEXEL_CACHE, INV_DESC_CACHE, INV_TLB, INV_TEXEL_CACHE | INV_DESC_CACHE | INV_TLB)):
+    every = INV_TEXEL_CACHE | INV_DESC_CACHE | INV_TLB
+    for number, bits in enumerate((INV_TEXEL_CACHE, INV_DESC_CACHE, INV_TLB, every)):
         if number or not first_reset_done:
             await env.reset(cycles=1 + number)
         note = f"INVALIDATE {bits:#x} first after reset"
