@@ -753,7 +753,7 @@ CENTRE = dict(s=[0.1, 0.4, 0.6, 0.9], t=[0.2, 0.7, 0.3, 0.8])
 
 
 def fault_tables():
-    """Descriptor 0 good, 1 invalid, 2 and 3 in a failing block, sampler 0 good, 1 invalid, 4 to 7 in a failing block."""
+    """Descriptor 0 good, 1 invalid, 2 and 3 in a failing block, and sampler 0 good, 1 invalid, 4 to 7 failing."""
     textures = [Descriptor(fmt=RGBA8, width=64, height=64), Descriptor(fmt=RGBA8, width=64, height=64, valid=0),
                 Descriptor(fmt=RGBA8, width=64, height=64), Descriptor(fmt=RGBA8, width=64, height=64)]
     samplers = [Sampler(), Sampler(max_aniso=0)] + [Sampler(mag_linear=1, min_linear=1)] * 6
