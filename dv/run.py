@@ -90,12 +90,13 @@ MEASURED_SECONDS = {
     "top:test_smoke": 2,
     "top:test_counters": 1,
 }
-# Modules run as one simulation per test function, because one module would be the longest job
-SPLIT_MODULES = ("test_ecc_rate", "test_memory", "test_model_cases", "test_parity", "test_perf", "test_refetch_timing",
-                 "test_soak", "test_update_window")
+# Modules run as one simulation per test function, because one module would be the longest job or
+# because each of its cases must start from the random values of power-on
+SPLIT_MODULES = ("test_ecc_rate", "test_first_use", "test_memory", "test_model_cases", "test_parity", "test_perf",
+                 "test_refetch_timing", "test_soak", "test_update_window")
 # Modules run as several simulations on different seeds, so that the unreset flops start from
 # other values. Simulation k of a module runs on the run's seed plus k and is named seed<k>.
-SEED_RUNS = {"test_idle_inputs": 4}
+SEED_RUNS = {"test_first_use": 2, "test_idle_inputs": 4}
 # Tests of a unit bench that also run alone under each reset seed listed. Flops and RAM words without
 # a reset start from random values only at time zero, so only the first test of a simulation sees
 # them, and these tests each get simulations of their own.
