@@ -21,7 +21,6 @@ from test_ordering import distinct_line_quads
 from test_refetch import SETTLE, Blocker, block_head, wait_completed
 from test_smoke import check_credit_window
 from test_spec_registers import MAPPED
-from tmu_env.clock_reset import start_clock
 from tmu_env.env import (
     CNT_BUS_ERROR,
     CNT_DESC_ERROR,
@@ -44,6 +43,7 @@ from tmu_env.env import (
     REG_STATUS,
     build_test,
     park_info,
+    power_up,
     start_env,
 )
 from tmu_env.error_counts import check_error_counters
@@ -163,10 +163,7 @@ async def power_on(dut, base, on_release=None, **options):
     seed = run_seed(base)
     dut._log.info(f"environment seed {seed}")
     env = build_test(dut, seed=seed, **settings).env
-    dut.rst_n.value = 0
-    for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
-        getattr(dut, name).value = 0
-    await start_clock(dut)
+    await power_up(dut)
     await env.reset(on_release=on_release)
     cocotb.start_soon(env.watchdog.run())
     watch_walk_faults(env)
@@ -1096,10 +1093,7 @@ async def test_registers_first_cycles(dut):
 
     seed = run_seed(1708)
     env = build_test(dut, seed=seed, watchdog_cycles=30000).env
-    dut.rst_n.value = 0
-    for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
-        getattr(dut, name).value = 0
-    await start_clock(dut)
+    await power_up(dut)
     await env.reset(cycles=3, on_release=release)
     released = env.clock.now
     watch = PortWatch(dut, 2 * len(order) + 8)

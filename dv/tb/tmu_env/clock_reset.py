@@ -1,6 +1,7 @@
 """Clock and synchronous reset."""
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge
 
 CLOCK_PERIOD_NS = 3.125
@@ -9,6 +10,9 @@ CLOCK_HIGH_NS = 1.563
 
 
 async def start_clock(dut):
+    # Reset is applied at once, before the clock starts. A deposit would wait for the first
+    # edge, which would then run on the random start values of unreset flops.
+    dut.rst_n.value = Immediate(0)
     cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns", period_high=CLOCK_HIGH_NS).start())
     await RisingEdge(dut.clk)
 

@@ -1,7 +1,6 @@
 """Top-level environment: a pyuvm test and environment with agents, reference model, scoreboard and coverage."""
 import cocotb
 from cocotb.triggers import ClockCycles, Lock, RisingEdge
-from cocotb.handle import Immediate
 from pyuvm import (
     ConfigDB,
     ObjectionHandler,
@@ -58,6 +57,12 @@ def park_info(slot):
 def err_count(index):
     return REG_ERR_COUNT + 4 * index
 
+
+async def power_up(dut):
+    """Reset held and APB idle from time zero, then the clock started."""
+    for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
+        getattr(dut, name).value = 0
+    await start_clock(dut)
 
 class FaultRecord:
     def __init__(self, head0, head1, head2):
@@ -150,13 +155,7 @@ class TmuEnv(uvm_env):
         return {warp_id: len(queue) for warp_id, queue in self.scoreboard.queues.items() if queue}
 
     async def start(self, enable=True):
-        dut = self.dut
-        # Reset is applied at once, before the clock starts. A deposit would wait for the
-        # first edge, which would then run on the random start values of unreset flops.
-        dut.rst_n.value = Immediate(0)
-        for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
-            getattr(dut, name).value = 0
-        await start_clock(dut)
+        await power_up(self.dut)
         await self.reset()
         cocotb.start_soon(self.watchdog.run())
         await self.start_tables(enable)
