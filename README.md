@@ -87,6 +87,15 @@ earlier version it took 38 minutes.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
 
+Every bench and the top level start the flops and RAM words that have no
+reset from Verilator's random values (`--x-initial unique`,
+`+verilator+rand+reset+2`), on the seed of the run. The values are drawn once
+per simulation, so the runner also runs chosen unit cases alone under other
+reset seeds (`FRESH_RUNS` in `dv/run.py`), runs each case of
+`test_first_use` alone on two seeds, and runs `test_idle_inputs`, which drives
+random data on every idle input and masked lane, on four seeds
+(`SEED_RUNS`).
+
 The memory model is cocotbext-axi's sparse memory behind our own AXI read
 responder, which adds fixed or random latency, returns bursts out of order
 and interleaves beats of different IDs. AxiRam itself answers in order, so it
@@ -350,8 +359,16 @@ GATESIM_TOP=abt_utlb`, `abt_dsc`, `abt_addr`), the last two also with X on
 every data input while its valid is low. On the final RTL's netlists the
 miss table's, the data store's and decode's reset checks pass, and the addressing unit
 passes its reset check and five of its six cases. Its idle-X split case fails
-(see Known issues). The descriptor cache's cases ran on its netlist of the
-RTL before the last changes, which left that unit as it was, and passed.
+on gates only. The same stimulus on the RTL, with random data on the idle
+quad input and in every lane field that no pass reads, over five fill seeds,
+gives exactly the sub-passes of a run with zeros there
+(`unit:addr:test_unloaded_data`). On the netlist the X enters passes that
+are held while the unit stalls, through four flops whose hold was merged by
+synthesis into the last gates of their data logic, where two branches cancel
+in silicon and Icarus sees an X and its inverse. The flops and gates are
+named in `dv/gatesim/README.rst`. The descriptor cache's cases ran on its
+netlist of the RTL before the last changes, which left that unit as it was,
+and passed.
 
 ## Release status
 
@@ -396,7 +413,9 @@ so CI runs them without failing on them. No test is listed there now.
 - The injection tests find lines, FIFO entries, miss entries, TLB entries, counters and descriptor-cache metadata through internal hierarchy names, so a rename breaks them (with an error, not silently). The prefetch test reaches into the L2 model's private beat driver to return the data the L2 held when it took the AR. cocotb keeps only the last write to a handle in a time step, so every injection helper composes the flips of one handle in one time step before it writes.
 - The split-pass window tests (`top:test_update_window:test_split_pass_invalidate/kind=...` and `test_split_pass_own_clear/kind=...`) accept either order of the two sub-passes, as the specification allows, and in all 54 of their cases this RTL looked up the line's own sub-pass first. `test_split_pass_locked_first` reaches the other order by putting the new line of the locked set on lanes 0 and 1, and checks from the ports that it was taken. That stimulus depends on this RTL looking up the lanes-0-and-1 line first, which the specification does not require, so a design that changes the order would fail the test with a message naming the order.
 - The descriptor prefetch drops a hint equal to the last one it queued, even when that one has left the queue, which costs a prefetch but never a wrong result.
-- `gate:test_gate_addr:test_split_idle_x` (`make gatesim GATESIM_TOP=abt_addr`, not in CI) fails on the final RTL's netlist of the addressing unit. With X on the quad input while no quad is valid, as the block's unreset upstream data gives, a valid sub-pass leaves with X in its control fields (the line valid flags, the last-sub mark and texel valid bits) and in two line addresses, so the bench cannot read it. The same case without X passes, and so does the idle-X case of null quads. Whether the splitter reads state that was never written, or the X comes from gates that four-valued simulation cannot resolve as in the descriptor cache, has not been traced. In the earlier netlist this case failed sooner, at the ready that is now fixed.
+- `gate:test_gate_addr:test_split_idle_x` (`make gatesim GATESIM_TOP=abt_addr`, not in CI) fails on the addressing unit's netlist and is a limit of four-valued simulation, not of the RTL. With X on the idle quad input, passes held while the unit stalls turn X through four flops whose hold synthesis merged into the last gates of their data logic, where two branches cancel (the flops and gates are named in `dv/gatesim/README.rst`). The RTL gives the same sub-passes with random or zero data there (`unit:addr:test_unloaded_data`). The X watch of the gate tests sees only output ports, so internal control state can go X on gates without it firing.
 - Three tests pass without reaching everything they aim at. `top:test_refetch_beats:test_late_beats_after_lost_word_close` tries to make a refetch that lost its request word close its line before its last R beat, so that a second refetch could see a stale beat, but this RTL closes such a refetch only after its last beat, so the test checks the ordering and the results and never reaches the stale beat (it logs `refetch_late_beat_rounds_reached=0`). `top:test_spec_rules:test_replay_keeps_age` would catch a design that issues by slot number instead of age only if the younger warps sat in lower slots, which the ports do not show. `top:test_spec_rules:test_idle_clear_with_table_fetch_outstanding` holds a prefetch outstanding on AR or R, but not one still waiting in the hint queue, which cannot be the only thing outstanding at the ports.
-- Not read or tested: whether the refetch entry's slot, taken from its unreset request word before the first refetch, reaches the slot-owner query in a way that matters (an audit of state read before it is written stopped short of the miss table's refetch files), and a second fill queued behind a held fill on the same page across a TLB invalidate, whose frame the specification leaves open. The descriptor cache's unit bench holds its enable high from reset, unlike the block.
+- Not tested: a second fill queued behind a held fill on the same page across a TLB invalidate, whose frame the specification leaves open.
+- The read of unreset state (microarchitecture document, Unreset state) covers every RTL file, but its conclusions are checked only where a bench or an assertion reaches them. `abt_fault` has no unit bench, so its rows rest on reading the code and on the top-level park tests. The miss table's proofs model no bit errors in flops, so the paths of a lost refetch word are checked in simulation only. The filter's border colour read is safe because a non-null pass names a sampler entry whose fill wrote its colour, which `a_border_read_written` asserts in every simulation and no proof shows.
+- Random start values are drawn once per simulation. In a unit bench only the first case of a run and the cases listed in `FRESH_RUNS` start from them, and the LOD bench has no such list. `test_idle_inputs` runs on four seeds and `test_first_use` on two, every other top-level module on the run's one seed. The idle noise is off during resets in mid-traffic, line-fill bus errors, CANCEL and ECC injection, the idle-input test compares fault records as a set rather than in order and parks one warp, and the second passes of `test_first_use` over the TLB and the texel cache are checked only loosely, because the specification leaves replacement free.
 - The mutant draw treats `rewind` as data rather than control, may draw a line inside a reset branch, and draws only from `rtl/units`.
