@@ -1,3 +1,4 @@
+rtl/chk/abt_reset_seen.sv
 rtl/chk/abt_addr_chk.sv
 rtl/chk/abt_fe_chk.sv
 rtl/chk/abt_ret_chk.sv

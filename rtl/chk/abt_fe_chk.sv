@@ -48,16 +48,13 @@ module abt_fe_chk
     input logic                                         read_bank_copy
 );
 
-  // Set at the first reset edge. An edge before it follows no reset, so the outputs
-  // checked after a reset edge are not yet defined there.
-  /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  logic reset_seen;
+
+  abt_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   // Beat order as the shader must send it
   logic [BEAT_W-1:0] next_beat;

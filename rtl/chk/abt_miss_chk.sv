@@ -71,16 +71,13 @@ module abt_miss_chk
     input logic                                                  refetch_ar_want
 );
 
-  // Set at the first reset edge. An edge before it follows no reset, so the outputs
-  // checked after a reset edge are not yet defined there.
-  /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  logic reset_seen;
+
+  abt_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned REQUESTERS = 256;
   localparam logic [2:0] SIZE_64B = 3'd6;

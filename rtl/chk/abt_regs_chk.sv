@@ -24,16 +24,13 @@ module abt_regs_chk
     input logic [ERR_COUNTERS-1:0][           31:0] counter
 );
 
-  // Set at the first reset edge. An edge before it follows no reset, so the outputs
-  // checked after a reset edge are not yet defined there.
-  /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  logic reset_seen;
+
+  abt_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   // APB timing
   a_reset_outputs :

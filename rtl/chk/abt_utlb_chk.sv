@@ -19,16 +19,13 @@ module abt_utlb_chk
     input logic                 inval_done
 );
 
-  // Set at the first reset edge. An edge before it follows no reset, so the outputs
-  // checked after a reset edge are not yet defined there.
-  /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  logic reset_seen;
+
+  abt_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
   localparam int unsigned REQUESTERS = 256;
 
   logic                  req_fire;

@@ -29,6 +29,7 @@ VERILOG_SOURCES = \
 	$(REPO)/rtl/units/abt_regs.sv \
 	$(REPO)/rtl/units/abt_ret.sv \
 	$(REPO)/rtl/units/abt_fault.sv \
+	$(REPO)/rtl/chk/abt_reset_seen.sv \
 	$(REPO)/rtl/chk/abt_fe_chk.sv \
 	$(REPO)/rtl/chk/abt_reg_copies_chk.sv \
 	$(REPO)/rtl/chk/abt_skid_wide_chk.sv \

@@ -21,6 +21,7 @@ rtl/units/abt_miss_ar.sv
 rtl/units/abt_miss_update.sv
 rtl/units/abt_miss.sv
 rtl/units/abt_utlb.sv
+rtl/chk/abt_reset_seen.sv
 rtl/chk/abt_miss_chk.sv
 rtl/chk/abt_miss_refetch_chk.sv
 rtl/chk/abt_miss_prop_chk.sv
