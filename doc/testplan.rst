@@ -965,8 +965,8 @@ immediate write before its clock starts. A deposit would reach the design only
 at the first edge, and that edge would run on the random start values. The
 checkers of the front end, the registers, the miss table and the micro-TLB
 check their reset-output rules (``!rst_n |=> ...``) only once a first edge
-with ``rst_n`` low has set their ``reset_seen`` flag, because an edge before
-it follows no reset (``abt_regs_chk`` shows the pattern).
+with ``rst_n`` low has set the flag of their ``abt_reset_seen`` helper,
+because an edge before it follows no reset.
 
 Specification checks
 ====================
