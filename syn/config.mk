@@ -110,9 +110,9 @@ export TNS_END_PERCENT = 100
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_DIR)/pnr_cts_repair.tcl
 export HOLD_SLACK_MARGIN ?= 5
-# Hold repair of the read and check stages stopped at 100% with -124 ps left,
-# and at its steady rate of 11.7 ps per buffer it needs about 160%
-LAYOUT_HOLD_BUFFERS_abt_data_check = 200
+# A top can set a lower cap as LAYOUT_HOLD_BUFFERS_<top>. The flow's
+# repair_timing refuses a cap above 100% of the instances (STA-0576), so the
+# 200% that the read and check stages needed could not be set here.
 export LAYOUT_HOLD_BUFFER_PERCENT = $(or $(LAYOUT_HOLD_BUFFERS_$(SYNTH_TOP)),100)
 
 # Reduced layout sizes, set on real parameters of the top's RTL. They apply to
