@@ -80,10 +80,11 @@ line reaches, and a mutant row first runs the case that killed it in the
 table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
-pinned to four of the machine's eight cores (`taskset -c 0-3`) with the
-whole-block synthesis running on the other four, the whole of `.ci/run` took
-26 minutes (1,556 s wall). Pinned to two cores (`taskset -c 0,1`) on an
-earlier version it took 38 minutes.
+pinned to four of the machine's eight cores (`taskset -c 4-7`) while a layout
+and a unit synthesis ran on the others, the whole of `.ci/run` took 43
+minutes (2,567 s wall), 27 of them in the coverage run. An earlier version,
+with 338 cases in place of today's 460, took 26 minutes pinned to four cores
+beside the whole-block synthesis.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
 
@@ -134,8 +135,8 @@ Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 97.50% | make coverage |
-| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.31% | make coverage |
+| RTL line coverage over the whole suite, checkers excluded | 90% | 97.87% | make coverage |
+| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.72% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
 | Murphi models, each within five minutes | pass | all six runs pass: line protocol 1,221,828 states in 11 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 122 s; two errors with the refetch's lost request word, 447,883 states in 89 s; a texel cache invalidate, 688,210 states in 104 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 75 s; three errors with the refetch entry's ready held while its own close waits (the held-close case), 2 sub-passes, 112,028 states in 24 s. The machine's load average was between 3 and 10 | make model |
@@ -159,40 +160,52 @@ synthesized on its own from the same config and SDC through its flat-port
 shell (`make synth SYNTH_TOP=<unit>`). Area is in square micrometres with the
 macros, slack in picoseconds, and a positive slack meets 320 MHz.
 
-The whole block meets 3,125 ps at WC before placement on this release's
-final RTL, by 454.7 ps with no failing endpoint, in a hierarchical run (`make
-synth SYNTH_HIERARCHICAL=1`) at the configuration's 4,096-bit memory limit.
-That run took 2 hours 20 minutes of synthesis with a peak of 5.9 GB, then
-the timing step. Its 40 worst paths all start at one register of the
-descriptor cache's queue and end in the sampler cache's tag, parity and flag
-flops, through the 64-entry tag compare and the allocation that follows it in
-the same cycle, and all of its 200 worst endpoints are in those flops. The
-line update path that failed in an earlier run (refetch word, SECDED decode
-and update selection into every line-state flop) and the tag stage's lookup
-set register that led an earlier run are not among them.
+The whole block meets 3,125 ps at WC before placement, by 454.7 ps with no
+failing endpoint, in a hierarchical run (`make synth SYNTH_HIERARCHICAL=1`)
+at the configuration's 4,096-bit memory limit. That run took 2 hours 20
+minutes of synthesis with a peak of 5.9 GB, then the timing step. It is of
+the RTL before the read of unreset state (microarchitecture document, Unreset
+state), which changed four modules afterwards: the cube front gates its delay
+RAM's read enable with a reset flag, the refetch entry gates its translation
+request with the stop of a lost request word, the filter reads its border
+colour RAM only for a pass that has a border texel, and the data store's
+banks became a module of their own (`abt_data_bank`, proved equal to the
+old store by a Yosys equivalence check), whose RAM is not read in a cycle
+whose read takes the fill register. Each of those units was synthesized
+again alone on the final RTL (rows marked final below), and the whole block
+has not been synthesized again since. Its 40 worst paths all start at one
+register of the descriptor cache's queue and end in the sampler cache's tag,
+parity and flag flops, through the 64-entry tag compare and the allocation
+that follows it in the same cycle, and all of its 200 worst endpoints are in
+those flops, a unit that the later changes left as it was. The line update
+path that failed in an earlier run (refetch word, SECDED decode and update
+selection into every line-state flop) and the tag stage's lookup set
+register that led an earlier run are not among them.
 
-Every unit row was synthesized on this release's final RTL through its
-flat-port shell, the flat ones with the speed ABC script and no resource
-sharing. A positive worst slack means no failing endpoint, so no row has one.
+Every unit row was synthesized through its flat-port shell, the flat ones
+with the speed ABC script and no resource sharing, and every unit row is of
+the final RTL: the cube front and the filter were run again after their
+changes, and the other units' RTL did not change after their runs. A
+positive worst slack means no failing endpoint, so no row has one.
 
 | Unit | Cells | Area | Macros | Worst slack | RTL of the run |
 |---|---|---|---|---|---|
 | abt_fe | 68,456 | 42,875.6 | 12 | +1,297.2 | final |
 | abt_dsc | 126,736 | 23,794.1 | 4 | +892.8 | final |
-| abt_cube | 380,130 | 54,750.1 | 25 | +475.6 | final |
+| abt_cube | 380,048 | 54,783.3 | 25 | +486.2 | final |
 | abt_lod | 51,044 | 7,607.7 | 0 | +1,324.3 | final |
 | abt_addr | 176,486 | 23,115.1 | 0 | +1,242.7 | final |
 | abt_miss | 63,728 | 9,332.8 | 6 | +1,241.5 | final, flat |
 | abt_utlb | 24,964 | 3,590.6 | 0 | +1,625.8 | final |
 | abt_decode | 213,079 | 24,474.3 | 0 | +698.9 | final |
-| abt_filter | 461,833 | 57,223.2 | 2 | +535.9 | final |
+| abt_filter | 462,817 | 57,354.4 | 2 | +571.6 | final |
 | abt_ret | 3,831 | 614.4 | 0 | +1,235.7 | final |
 | abt_fault | 6,433 | 1,390.8 | 2 | +1,377.8 | final |
 | abt_regs | 10,964 | 1,313.4 | 0 | +1,031.9 | final |
 | abt_tag | 174,996 | 23,303.9 | 0 | +575.0 | final, hierarchical |
 | abt_fpfifo | 16,073 | 16,562.5 | 52 | +1,260.0 | final, hierarchical |
-| abt_data | 84,754 | 24,083.8 | 48 | +1,116.2 | final, hierarchical |
-| abt_tmu (whole block) | 2,078,655 | 340,266.9 | 151 | +454.7 | final, hierarchical |
+| abt_data | 86,295 | 24,496.2 | 48 | +1,101.3 | final, hierarchical |
+| abt_tmu (whole block) | 2,078,655 | 340,266.9 | 151 | +454.7 | before the unreset fixes, hierarchical |
 
 The whole block is synthesized with `SYNTH_HIERARCHICAL=1`, which maps each
 kept module on its own (525 of them in the last run). Flat, it did not finish
