@@ -7,6 +7,7 @@ rtl/chk/abt_regs_chk.sv
 rtl/chk/abt_tag_chk.sv
 rtl/chk/abt_fpfifo_chk.sv
 rtl/chk/abt_data_chk.sv
+rtl/chk/abt_data_bank_chk.sv
 rtl/chk/abt_data_store_chk.sv
 rtl/chk/abt_cube_chk.sv
 rtl/chk/abt_lod_chk.sv

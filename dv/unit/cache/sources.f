@@ -26,4 +26,5 @@ rtl/chk/abt_tag_chk.sv
 rtl/chk/abt_fpfifo_chk.sv
 rtl/chk/abt_reg_copies_chk.sv
 rtl/chk/abt_data_chk.sv
+rtl/chk/abt_data_bank_chk.sv
 rtl/chk/abt_data_store_chk.sv
