@@ -650,6 +650,7 @@ Files                   Registers and RAMs without reset    What the read waits 
 
 Bound checkers assert the RAM rules where a bench can break them:
 ``a_read_written`` in the footprint FIFO, ``a_row_read_written`` in the data
-store, ``a_border_read_written`` in the filter, ``a_delay_read_written`` in the
+store and ``a_ram_read_written`` in each of its banks (on the RAM's own
+ports), ``a_border_read_written`` in the filter, ``a_delay_read_written`` in the
 cube front, and ``a_entry_tag_written`` and ``a_hit_tag_written`` in the tag
 banks. ``a_free_quiet`` says that a free refetch entry asks for nothing.
