@@ -184,8 +184,9 @@ register that led an earlier run are not among them.
 
 Every unit row was synthesized through its flat-port shell, the flat ones
 with the speed ABC script and no resource sharing, and every unit row is of
-the final RTL: the cube front and the filter were run again after their
-changes, and the other units' RTL did not change after their runs. A
+the final RTL: the cube front, the miss table, the data store and the filter
+were run again after their changes, and the other units' RTL did not change
+after their runs. A
 positive worst slack means no failing endpoint, so no row has one.
 
 | Unit | Cells | Area | Macros | Worst slack | RTL of the run |
@@ -195,7 +196,7 @@ positive worst slack means no failing endpoint, so no row has one.
 | abt_cube | 380,048 | 54,783.3 | 25 | +486.2 | final |
 | abt_lod | 51,044 | 7,607.7 | 0 | +1,324.3 | final |
 | abt_addr | 176,486 | 23,115.1 | 0 | +1,242.7 | final |
-| abt_miss | 63,728 | 9,332.8 | 6 | +1,241.5 | final, flat |
+| abt_miss | 63,420 | 9,244.9 | 6 | +1,264.5 | final, flat |
 | abt_utlb | 24,964 | 3,590.6 | 0 | +1,625.8 | final |
 | abt_decode | 213,079 | 24,474.3 | 0 | +698.9 | final |
 | abt_filter | 462,817 | 57,354.4 | 2 | +571.6 | final |
