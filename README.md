@@ -307,7 +307,9 @@ register files covers the store, and it routed clean with 4 um macro halos at
 25% utilization, also after the read gate of the final RTL. One tag bank
 (`abt_tag_bank`, 37,896 cells, whole) took about 70 minutes of detailed
 routing and meets the slow corner by only 15.2 ps, the thinnest setup margin
-of any layout, against 575.0 ps for the whole tag stage before placement.
+of any layout. Its worst path runs from the `lookup_set` input through the
+victim pick to the `victim_way` output, so it is timed against both port
+budgets of 781 ps, where inside the tag stage it runs between registers.
 
 The whole footprint FIFO is a miss after two attempts (see Known issues): its
 second attempt, with 4 um macro halos at 25% utilization, placed and routed
