@@ -322,14 +322,13 @@ async def hold_and_replay(dut):
     assert env.credits == credits + 1
 
 
-@cocotb.test()
-async def hold_before_arrival(dut):
-    """Beats that arrive while the warp is held wait for REPLAY."""
-    env = FeEnv(dut, seed=6)
+async def hold_with_four_beats(env, warp_id):
+    """A warp whose first four beats have arrived and issued, held at beat 2 by a fault on it; the other
+    beats are returned and not yet sent."""
     await env.reset()
     await env.tick(40)
-    dut.fe_enable.value = 1
-    beats = env.send_warp(20)
+    env.dut.fe_enable.value = 1
+    beats = env.send_warp(warp_id)
     head = [env.beats.popleft() for _ in range(4)]
     tail = list(env.beats)
     env.beats.clear()
@@ -340,6 +339,14 @@ async def hold_before_arrival(dut):
     env.hold = (slot, 2)
     await env.tick(1)
     env.dones.extend([(slot, 2, True), (slot, 3, True)])
+    return beats, tail, slot
+
+
+@cocotb.test()
+async def hold_before_arrival(dut):
+    """Beats that arrive while the warp is held wait for REPLAY."""
+    env = FeEnv(dut, seed=6)
+    beats, tail, slot = await hold_with_four_beats(env, 20)
     env.beats.extend(tail)
     await env.tick(20)
     assert len(env.issued) == 4
@@ -603,20 +610,7 @@ async def cancel_before_arrival(dut):
     """CANCEL of a warp held before its last beats have arrived: the beats that are there issue at once as null
     XLATE_FAULT quads, and each later beat only after it arrives, with its own warp id and lane mask."""
     env = FeEnv(dut, seed=13)
-    await env.reset()
-    await env.tick(40)
-    dut.fe_enable.value = 1
-    beats = env.send_warp(22)
-    head = [env.beats.popleft() for _ in range(4)]
-    tail = list(env.beats)
-    env.beats.clear()
-    env.beats.extend(head)
-    await env.wait_issued(4)
-    slot = env.issued[0]["slot"]
-    env.dones.extend([(slot, 0, False), (slot, 1, False)])
-    env.hold = (slot, 2)
-    await env.tick(1)
-    env.dones.extend([(slot, 2, True), (slot, 3, True)])
+    beats, tail, slot = await hold_with_four_beats(env, 22)
     await env.tick(10)
     credits = env.credits
     env.command = (CMD_CANCEL, slot)
