@@ -15,7 +15,6 @@ from model.texture import (
     MIP_NEAREST,
     MIP_NONE,
     RGBA8,
-    SRGB_FORMATS,
     VIEW_2D,
     VIEW_2D_ARRAY,
     VIEW_CUBE,
@@ -44,7 +43,7 @@ from tmu_env.env import (
 )
 from tmu_env.memory import RESP_DECERR, RESP_SLVERR
 from tmu_env.mmu import PAGE_4K, PAGE_64K
-from tmu_env.stimulus import ALL_OPS, beat, random_quad, warp
+from tmu_env.stimulus import ALL_OPS, beat, random_descriptor, random_quad, warp
 
 TRAFFIC = dict(
     latency=30,
@@ -60,6 +59,9 @@ TRAFFIC = dict(
     watchdog_cycles=20000,
 )
 ERR_COUNTERS = 14
+# Sizes of the random textures
+CUBE_SIZES = (1, 2, 4, 8, 16, 24)
+HEIGHTS = (1, 2, 7, 16, 33, 64)
 PARK_REPLAY = 1
 WARPS = 128
 MASKS = (0xF, 0xF, 0xF, 0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0x6, 0x9, 0xB, 0xE)
@@ -77,17 +79,6 @@ def run_seed(offset):
     return int(cocotb.RANDOM_SEED) * 13 + offset
 
 
-def random_descriptor(rng, fmt, view):
-    if view == VIEW_CUBE:
-        width = height = rng.choice([1, 2, 4, 8, 16, 24])
-        layers = 6
-    else:
-        width = rng.choice([1, 3, 8, 16, 31, 64, 100])
-        height = rng.choice([1, 2, 7, 16, 33, 64])
-        layers = rng.randint(2, 5) if view == VIEW_2D_ARRAY else 1
-    levels = rng.randint(1, max(width, height).bit_length())
-    srgb = int(fmt in SRGB_FORMATS and rng.random() < 0.4)
-    return Descriptor(fmt=fmt, srgb=srgb, view=view, width=width, height=height, layers=layers, levels=levels)
 
 
 def samplers(rng):
@@ -132,7 +123,7 @@ def place_textures(env, rng, count):
     rng.shuffle(views)
     textures = []
     for index in range(count):
-        desc = random_descriptor(rng, formats[index % len(formats)], views[index])
+        desc = random_descriptor(rng, formats[index % len(formats)], views[index], CUBE_SIZES, HEIGHTS)
         page = PAGE_64K if index % 2 else PAGE_4K
         env.layout.place_texture(desc, page=page, scatter=rng.random() < 0.6)
         env.layout.write_descriptor(index, desc)

@@ -13,7 +13,6 @@ from model.texture import (
     RG16F,
     RGBA8,
     RGBA16F,
-    SRGB_FORMATS,
     VIEW_2D,
     VIEW_2D_ARRAY,
     VIEW_CUBE,
@@ -58,7 +57,7 @@ from tmu_env.inject import (
 from tmu_env.memory import RESP_DECERR, RESP_OKAY, RESP_SLVERR
 from tmu_env.mmu import PAGE_4K, PAGE_64K
 from tmu_env.registers import CNT_BUS_ERROR, CNT_DESC_ERROR, CNT_FAULTQ_OVERFLOW, CNT_XLATE_FAULT
-from tmu_env.stimulus import ALL_OPS, random_quad, warp
+from tmu_env.stimulus import ALL_OPS, random_descriptor, random_quad, warp
 
 PARK_REPLAY = 1
 PARK_CANCEL = 2
@@ -98,19 +97,11 @@ PHASE_SETTINGS = dict(
     mmu_ready_chance=(0.6, 1.0),
 )
 CREDIT_CHANCES = (0.05, 0.2, 0.5, 1.0, 1.0)
+# Sizes of the random textures
+CUBE_SIZES = (1, 4, 8, 16, 24)
+HEIGHTS = (1, 4, 7, 16, 33, 64)
 
 
-def random_descriptor(rng, fmt, view):
-    if view == VIEW_CUBE:
-        width = height = rng.choice([1, 4, 8, 16, 24])
-        layers = 6
-    else:
-        width = rng.choice([1, 3, 8, 16, 31, 64, 100])
-        height = rng.choice([1, 4, 7, 16, 33, 64])
-        layers = rng.randint(2, 5) if view == VIEW_2D_ARRAY else 1
-    levels = rng.randint(1, max(width, height).bit_length())
-    srgb = int(fmt in SRGB_FORMATS and rng.random() < 0.4)
-    return Descriptor(fmt=fmt, srgb=srgb, view=view, width=width, height=height, layers=layers, levels=levels)
 
 
 def random_sampler(rng, aniso):
@@ -202,7 +193,7 @@ class Soak:
         rng.shuffle(views)
         self.page_of = {}
         for index in range(GOOD_TEXTURES):
-            desc = random_descriptor(rng, formats[index], views[index])
+            desc = random_descriptor(rng, formats[index], views[index], CUBE_SIZES, HEIGHTS)
             page = PAGE_64K if index % 3 == 0 else PAGE_4K
             layout.place_texture(desc, page=page, scatter=rng.random() < 0.5)
             self.note_pages(desc, page)

@@ -2,6 +2,7 @@
 import math
 
 from model.sample import SAMPLE, SAMPLE_BIAS, SAMPLE_GRAD, SAMPLE_LOD
+from model.texture import SRGB_FORMATS, VIEW_2D_ARRAY, VIEW_CUBE, Descriptor
 
 from .shader import Beat
 
@@ -75,3 +76,17 @@ async def run_quads(env, quads, first_warp_id=0, limit=200000):
     env.send_quads(quads, first_warp_id)
     await env.wait_done(limit)
     env.check()
+
+
+def random_descriptor(rng, fmt, view, cube_sizes, heights):
+    """A texture of the given format and view with random size, layers, levels and sRGB flag."""
+    if view == VIEW_CUBE:
+        width = height = rng.choice(cube_sizes)
+        layers = 6
+    else:
+        width = rng.choice([1, 3, 8, 16, 31, 64, 100])
+        height = rng.choice(heights)
+        layers = rng.randint(2, 5) if view == VIEW_2D_ARRAY else 1
+    levels = rng.randint(1, max(width, height).bit_length())
+    srgb = int(fmt in SRGB_FORMATS and rng.random() < 0.4)
+    return Descriptor(fmt=fmt, srgb=srgb, view=view, width=width, height=height, layers=layers, levels=levels)
