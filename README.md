@@ -362,8 +362,10 @@ states and is no X check, so Icarus stays the simulator of record. A cocotb
 test then runs on the netlist where one is listed, with an X watch that fails
 it at the first X or Z on a control output.
 
-The whole-block netlist of `make synth` on this release's final RTL passes
-`make gatesim GATESIM_INLINE=1`. The reset check finds the request credit,
+The whole-block netlist of `make synth`, of the RTL before the unreset fixes
+(see Synthesis), passes `make gatesim GATESIM_INLINE=1`. No netlist of the
+final RTL has been simulated on gates, except the addressing unit's, whose
+RTL the fixes left as it was. The reset check finds the request credit,
 result valid, ARVALID, RREADY, the MMU request valid and response ready,
 PREADY, PSLVERR, PRDATA and the interrupt known and at their reset values.
 `test_gate_bilinear` then sends three warps of RGBA8 bilinear on a cold cache
@@ -390,8 +392,9 @@ The reset check passes on the netlists of all fifteen units as well (`make
 gatesim GATESIM_TOP=<unit>`), and the unit benches of the micro-TLB, the
 descriptor cache and the addressing unit run on their netlists (`make gatesim
 GATESIM_TOP=abt_utlb`, `abt_dsc`, `abt_addr`), the last two also with X on
-every data input while its valid is low. On the final RTL's netlists the
-miss table's, the data store's and decode's reset checks pass, and the addressing unit
+every data input while its valid is low. On the netlists of the RTL before
+the unreset fixes the miss table's, the data store's and decode's reset
+checks pass, and on the addressing unit's netlist the unit
 passes its reset check and five of its six cases. Its idle-X split case fails
 on gates only. The same stimulus on the RTL, with random data on the idle
 quad input and in every lane field that no pass reads, over five fill seeds,
