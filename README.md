@@ -172,8 +172,8 @@ colour RAM only for a pass that has a border texel, and the data store's
 banks became a module of their own (`abt_data_bank`, proved equal to the
 old store by a Yosys equivalence check), whose RAM is not read in a cycle
 whose read takes the fill register. Each of those units was synthesized
-again alone on the final RTL (rows marked final below), and the whole block
-has not been synthesized again since. Its 40 worst paths all start at one
+again alone on the final RTL (their rows below), and the whole block has not
+been synthesized again since. Its 40 worst paths all start at one
 register of the descriptor cache's queue and end in the sampler cache's tag,
 parity and flag flops, through the 64-entry tag compare and the allocation
 that follows it in the same cycle, and all of its 200 worst endpoints are in
@@ -289,23 +289,23 @@ them. Their corner script timed on the routed SPEF whenever `6_final.spef`
 existed and fell back to global-route estimates only without it, and no row
 has been re-read to confirm its source.
 
-Eleven more tops went through `make pnr` on the final RTL of the previous
-round of changes. The line state updates and the entry close of the miss
+Eleven more tops went through `make pnr` on RTL whose modules did not change
+afterwards. The line state updates and the entry close of the miss
 table, the data store's head check, the cube's reciprocal and layer select,
 the addressing unit's pass sequencer, the filter's lane end and lane sum, and
 the descriptor cache's tags at a reduced size routed clean (rows above).
 `abt_data_head` and `abt_cube_layer` have no flops and are timed from their
-inputs to their outputs. None of their modules changed afterwards.
+inputs to their outputs.
 
 Four more routed clean on the final RTL. The refetch entry
 (`abt_miss_refetch`) was laid out again after its translation gate. The
 descriptor cache's fetch slots ran at 8 of their 16 slots per cache
 (`LAYOUT_PARAMS_abt_dsc_fetch`), and came out at 22,864 cells, above their
 estimate, with 2,112 hold buffers. The data store's eight banks are one
-module each since this round (`abt_data_bank`), so one bank with its six
+module each (`abt_data_bank`), so one bank with its six
 register files covers the store, and it routed clean with 4 um macro halos at
 25% utilization, also after the read gate of the final RTL. One tag bank
-(`abt_tag_bank`, 37,896 cells, whole) took about 70 minutes of detailed
+(`abt_tag_bank`, 37,896 cells, whole) took 63 minutes of detailed
 routing and meets the slow corner by only 15.2 ps, the thinnest setup margin
 of any layout. Its worst path runs from the `lookup_set` input through the
 victim pick to the `victim_way` output, so it is timed against both port
