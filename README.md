@@ -80,9 +80,10 @@ line reaches, and a mutant row first runs the case that killed it in the
 table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
-pinned to four of the machine's eight cores (`taskset -c 4-7`) while a layout
-and a unit synthesis ran on the others, the whole of `.ci/run` took 43
-minutes (2,567 s wall), 27 of them in the coverage run. An earlier version,
+on the machine's eight cores while a layout ran beside it, the whole of
+`.ci/run` took 41 minutes (2,457 s wall), 27 of them in the coverage run.
+Pinned to four cores beside a layout and a unit synthesis it took 43 minutes
+on a version with the same cases. An earlier version,
 with 338 cases in place of today's 460, took 26 minutes pinned to four cores
 beside the whole-block synthesis.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
