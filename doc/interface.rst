@@ -935,8 +935,8 @@ significant bit of its first byte.
 A descriptor is valid when all of these hold:
 
 * valid is 1 and every reserved bit is 0,
-* format is 0 to 9,
-* srgb is 0 unless format is RGBA8, BC1, BC2 or BC3,
+* format is 0 to 12,
+* srgb is 0 unless format is RGBA8, BC1, BC2, BC3 or BC7,
 * view is 0, 1 or 2,
 * base[6:0] is 0,
 * levels_m1 + 1 is at most floor(log2(max(W, H))) + 1,
@@ -996,7 +996,19 @@ entry is replaced or the descriptor cache is invalidated.
      - BC5
      - 16-byte block
      - R and G, UNORM
-   * - 10 to 15
+   * - 10
+     - BC6H_UF16
+     - 16-byte block
+     - RGB, unsigned FP16
+   * - 11
+     - BC6H_SF16
+     - 16-byte block
+     - RGB, signed FP16
+   * - 12
+     - BC7
+     - 16-byte block
+     - RGBA (sRGB allowed)
+   * - 13 to 15
      - reserved
      -
      - invalid
@@ -1087,7 +1099,7 @@ formats.
    * - BC1, BC4
      - 4x4 blocks
      - ``8 * (4 * by + bx)``
-   * - BC2, BC3, BC5
+   * - BC2, BC3, BC5, BC6H, BC7
      - 4x2 blocks
      - ``16 * (4 * by + bx)``
 
@@ -1473,11 +1485,11 @@ UNORM quotient is ever rounded. Float channels have D = 1.
      - Channels
      - x
      - D
-   * - RGBA8, BC1 to BC5
+   * - RGBA8, BC1 to BC5, BC7
      - R, G, B, A
      - the 8-bit code v
      - 255
-   * - RGBA8, BC1 to BC3 with srgb
+   * - RGBA8, BC1 to BC3, BC7 with srgb
      - R, G, B
      - S[v]
      - 1
@@ -1492,6 +1504,10 @@ UNORM quotient is ever rounded. Float channels have D = 1.
    * - RG16F, RGBA16F
      - the channels it has
      - the FP16 value
+     - 1
+   * - BC6H_UF16, BC6H_SF16
+     - R, G, B
+     - the decoded FP16 value
      - 1
    * - R32F
      - R
@@ -1561,6 +1577,40 @@ bits [7:0] and a1 at [15:8] and 3-bit indices at bits ``[16 + 3n +: 3]``::
 
 BC4 decodes R from one alpha block. BC5 decodes R from the block at bits
 [63:0] and G from the block at [127:64].
+
+BC7 and BC6H
+~~~~~~~~~~~~
+
+BC7 and BC6H blocks are 16 bytes of 4x4 texels, read as one 128-bit
+little-endian word, and they are tiled and addressed exactly like BC2, BC3 and
+BC5. Each texel is decoded bit-exactly as the Khronos Data Format
+Specification gives it in its section on BPTC compressed texture image formats
+(subsections BC7 and BC6H), which matches the Direct3D 11 decoders. That
+section defines the modes, partition and anchor tables, endpoint and p-bit
+layouts, index precisions, interpolation weights, the BC7 channel rotation
+and the BC6H endpoint transform, unquantization and final scaling. The texel
+index is ``n = 4 * y + x``, as for the other block formats.
+
+A BC7 texel decodes to four 8-bit codes, which convert like RGBA8, through the
+sRGB table for R, G and B when srgb is set. A BC6H texel decodes to FP16 bits
+for R, G and B, which convert like RGBA16F, and A is 1.0 (``0x3C00``). srgb
+must be 0 for BC6H, as the descriptor rules say.
+
+A block whose mode is reserved decodes every one of its texels to zero
+colour. For BC7 that is a block whose first byte is zero, and it gives
+R = G = B = A = 0. For BC6H it is a block whose 5-bit mode field is one of
+``10011``, ``10111``, ``11011`` or ``11111``, and it gives R = G = B = +0.0
+with A = 1.0. Such a block is well-formed data, so its quad returns OK and no
+counter counts it.
+
+A BC6H_UF16 texel is never negative and never infinite, and neither format
+ever yields a NaN. A BC6H_SF16 texel yields negative infinity (``0xFC00``) in
+exactly one case, when its 16-bit interpolated value is -32768, which the
+final scaling maps to ``0xFC00``. That happens for endpoints of -32768 and
+-32768 at any weight, and for endpoints of -32768 and -32767 with a weight
+below 32, for example. The texel then enters the filter as an infinity, with
+the flags and results that any infinite RGBA16F texel gives, and it lies
+outside the accuracy bound.
 
 Filtering
 ---------
@@ -2320,6 +2370,10 @@ target says otherwise:
        the acceptance of the first beat to the sending of the last result,
        both included. The run is made once with one texture and once with 16
        textures of 16x16 texels sampled at equal coordinates.
+   * - BC7 and BC6H bilinear throughput
+     - at least 0.9 quads per clock
+     - The one-texture run of the RGBA8 row, made once with a 64x64 BC7
+       texture and once with a 64x64 BC6H_SF16 texture of random blocks.
    * - AXI read-data utilisation
      - R channel busy at least 85% of cycles
      - 500 warps of SAMPLE on a 4096x4096 RGBA8 texture with a full mip
@@ -2355,8 +2409,9 @@ outstanding.
 Accuracy is a bound on the model's arithmetic against the float64 equations,
 and the RTL must match the model bit for bit on every result. The float64 path
 takes the model's discrete choices (faces, texel indices, border and corner
-texels, alpha and beta, levels and fraction, N and probe positions) and the
-decoded 8-bit BC palette values, and evaluates the rest in float64: exact
+texels, alpha and beta, levels and fraction, N and probe positions), the
+decoded 8-bit BC palette values and BC7 codes and the decoded BC6H FP16
+values, and evaluates the rest in float64: exact
 texel values (the UNORM quotient, the sRGB function, FP16 and FP32 values),
 the weights ``(256 - alpha) / 256`` and so on, the products and sums, the blend
 with ``frac / 256``, the average with an exact ``1 / N`` and the corner average
@@ -2367,8 +2422,8 @@ For every channel of every OK lane, with h the result decoded from FP16 and f
 the float64 value:
 
 * channels of RGBA8 without sRGB, the alpha of RGBA8, and every channel of BC1
-  to BC5 without sRGB must have ``|h - f| <= 1/255``,
-* channels of RG16F and RGBA16F must have ``|h - f| <= 2 * ulp(f)``, where
+  to BC5 and BC7 without sRGB must have ``|h - f| <= 1/255``,
+* channels of RG16F, RGBA16F and BC6H must have ``|h - f| <= 2 * ulp(f)``, where
   ``ulp(f) = 2^(max(floor(log2 |f|), -14) - 10)`` and ``ulp(0) = 2^-24``,
 * every other channel (RGB10A2, R32F and sRGB colour channels) is held to the
   same 2-ULP rule.
@@ -2382,7 +2437,8 @@ the following two measurements, with both end cycles counted, and on the added
 time described after them:
 
 * An isolated warp, sent only after the previous warp's last result, whose
-  own new line is read with a double-bit error when it is first read. Its time
+  own new line is read with a double-bit error when it is first read. It is
+  measured once each on an RGBA8, a BC7 and a BC6H texture. Its time
   runs from the acceptance of its beat 0 to the sending of its last result
   beat.
 * A streaming run of at least 2,000 warps that mixes bilinear and trilinear

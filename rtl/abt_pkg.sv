@@ -76,6 +76,11 @@ package abt_pkg;
   localparam int unsigned ECC_WORD_W = 72;
   localparam int unsigned BANK_ROW_W = 2 * WORD_W;
   localparam int unsigned TEXELS_PER_PASS = 16;
+  localparam int unsigned BLOCK_W = 128;
+  localparam int unsigned BLOCK_TEXEL_W = 4;
+  // Registers inside each BC6H and BC7 texel decoder, which every format's pass
+  // goes through in decode
+  localparam int unsigned BPTC_STAGES = 3;
 
   localparam int unsigned FP32_W = 32;
   localparam int unsigned FP16_W = 16;
@@ -98,7 +103,7 @@ package abt_pkg;
     STATUS_DATA_ERROR  = 3'd4
   } status_e;
 
-  // Texture formats; 10 to 15 are invalid
+  // Texture formats; 13 to 15 are invalid
   typedef enum logic [3:0] {
     FMT_RGBA8   = 4'd0,
     FMT_RGB10A2 = 4'd1,
@@ -109,7 +114,10 @@ package abt_pkg;
     FMT_BC2     = 4'd6,
     FMT_BC3     = 4'd7,
     FMT_BC4     = 4'd8,
-    FMT_BC5     = 4'd9
+    FMT_BC5       = 4'd9,
+    FMT_BC6H_UF16 = 4'd10,
+    FMT_BC6H_SF16 = 4'd11,
+    FMT_BC7       = 4'd12
   } format_e;
 
   typedef enum logic [1:0] {

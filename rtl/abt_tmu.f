@@ -5,6 +5,7 @@ rtl/units/abt_cube_tables_pkg.sv
 rtl/units/abt_dsc_pkg.sv
 rtl/units/abt_filter_pkg.sv
 rtl/units/abt_decode_srgb_pkg.sv
+rtl/units/abt_bptc_tables_pkg.sv
 rtl/units/abt_addr_tables_pkg.sv
 rtl/units/abt_addr_pkg.sv
 rtl/if/abt_stream_if.sv
@@ -70,6 +71,8 @@ rtl/units/abt_data_head.sv
 rtl/units/abt_data_check.sv
 rtl/units/abt_data_pass.sv
 rtl/units/abt_data.sv
+rtl/units/abt_decode_bc7.sv
+rtl/units/abt_decode_bc6h.sv
 rtl/units/abt_decode_texel.sv
 rtl/units/abt_decode.sv
 rtl/units/abt_filter_tap.sv

@@ -1,6 +1,7 @@
 rtl/abt_pkg.sv
 rtl/units/abt_filter_pkg.sv
 rtl/units/abt_decode_srgb_pkg.sv
+rtl/units/abt_bptc_tables_pkg.sv
 rtl/if/abt_stream_if.sv
 rtl/lib/abt_reg_copies.sv
 rtl/lib/abt_skid_wide.sv
@@ -10,6 +11,8 @@ rtl/lib/abt_ram_1r1w.sv
 rtl/units/abt_filter_tap.sv
 rtl/units/abt_filter_sum.sv
 rtl/units/abt_filter_round.sv
+rtl/units/abt_decode_bc7.sv
+rtl/units/abt_decode_bc6h.sv
 rtl/units/abt_decode_texel.sv
 rtl/units/abt_decode.sv
 rtl/units/abt_filter.sv
