@@ -9,4 +9,11 @@ module abt_decode_bc7
     output logic [             31:0] rgba
 );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused = ^{clk, enable, block, texel};
+  assign rgba   = '0;
+
 endmodule
