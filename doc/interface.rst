@@ -1612,6 +1612,13 @@ below 32, for example. The texel then enters the filter as an infinity, with
 the flags and results that any infinite RGBA16F texel gives, and it lies
 outside the accuracy bound.
 
+The final scaling of a BC6H_SF16 value takes the sign after it has scaled the
+magnitude, as the Direct3D 11 decoder does, so an interpolated value of -1
+scales to a magnitude of zero and gives +0.0 (``0x0000``), never ``0x8000``.
+The Khronos text would set the sign bit there. The difference cannot be seen
+in a result, because the filter gives +0.0 for every channel whose sum is
+zero, but the decoder bench compares FP16 bits and follows this rule.
+
 Filtering
 ---------
 
