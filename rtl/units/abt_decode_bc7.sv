@@ -1,8 +1,8 @@
 // One BC7 texel per clock, decoded from its whole block. The first stage finds
 // the mode, looks up the texel's subset and anchors, and extracts that subset's
-// endpoints and the texel's indices at the bit positions of the mode. The second
-// stage interpolates and rotates the channels, and the third holds the result
-// for decode, so that every format spends the same stages here.
+// endpoints and the texel's index weights at the bit positions of the mode. The
+// second stage interpolates and rotates the channels, and the third holds the
+// result for decode, so that every format spends the same stages here.
 module abt_decode_bc7
   import abt_pkg::*;
   import abt_bptc_tables_pkg::*;
@@ -16,27 +16,39 @@ module abt_decode_bc7
 
   localparam int unsigned CHANNEL_W = 8;
   localparam int unsigned ALPHA = 3;
+  localparam int unsigned TEXELS = 16;
+  localparam int unsigned MODES = 8;
+  localparam int unsigned MODE_W = 3;
+  localparam int unsigned SHAPE_W = 6;
   localparam int unsigned INDEX_W = 4;
   localparam int unsigned INDEX_BITS_W = 3;
   localparam int unsigned WEIGHT_W = 7;
   localparam int unsigned ROTATION_W = 2;
-  localparam int unsigned MODE_W = 3;
-  localparam int unsigned SHAPE_W = 6;
   localparam int unsigned POS_W = 8;
-  // The widest primary window reaches 3 bits past the block for an anchor in texel 15
-  localparam int unsigned PAD_W = 4;
   localparam int unsigned WINDOW_W = INDEX_W + 2;
   localparam int unsigned SECONDARY_W = 3;
+  // An anchor in texel 15 has its window reach 3 bits past the block
+  localparam int unsigned PAD_W = 4;
+
+  // Primary index field of each mode, mode 7 first
+  localparam logic [MODES-1:0][POS_W-1:0] PRIMARY_START = {
+    8'd98, 8'd65, 8'd66, 8'd50, 8'd98, 8'd99, 8'd82, 8'd83
+  };
+  localparam logic [MODES-1:0][INDEX_BITS_W-1:0] PRIMARY_BITS = {
+    3'd2, 3'd4, 3'd2, 3'd2, 3'd2, 3'd2, 3'd3, 3'd3
+  };
+
+  // Secondary index field of modes 4 and 5, mode 5 first
+  localparam logic [1:0][POS_W-1:0] SECONDARY_START = {8'd97, 8'd81};
+  localparam logic [1:0][INDEX_BITS_W-1:0] SECONDARY_BITS = {3'd2, 3'd3};
 
   typedef logic [CHANNELS-1:0][CHANNEL_W-1:0] color_t;
 
   typedef struct packed {
-    color_t [1:0]            ends;
-    logic [INDEX_W-1:0]      color_index;
-    logic [INDEX_BITS_W-1:0] color_bits;
-    logic [INDEX_W-1:0]      alpha_index;
-    logic [INDEX_BITS_W-1:0] alpha_bits;
-    logic [ROTATION_W-1:0]   rotation;
+    color_t [1:0]          ends;
+    logic [WEIGHT_W-1:0]   color_weight;
+    logic [WEIGHT_W-1:0]   alpha_weight;
+    logic [ROTATION_W-1:0] rotation;
   } texel_fields_t;
 
   // Endpoint bits, p-bit included, widened to 8 bits by repeating their top bits
@@ -52,18 +64,20 @@ module abt_decode_bc7
     return {value, value[6]};
   endfunction
 
-  // Base of the primary window of texel n: indices of `bits` bits from `start`,
-  // texel 0 one bit short, less the two bits the window holds below the index
+  // Base of the primary window of texel n, for indices of `bits` bits from
+  // `start` with texel 0 one bit short. The window starts two bits low, so it
+  // also holds the index when anchors of subsets 1 and 2 come before the texel.
   function automatic logic [POS_W-1:0] primary_base(input logic [POS_W-1:0] start,
-                                                    input logic [POS_W-1:0] bits,
+                                                    input logic [INDEX_BITS_W-1:0] bits,
                                                     input logic [BLOCK_TEXEL_W-1:0] n);
-    return start - POS_W'(2) + bits * POS_W'(n) - POS_W'(n != '0);
+    return start - POS_W'(2) + POS_W'(bits) * POS_W'(n) - POS_W'(n != '0);
   endfunction
 
+  // The secondary set has its only anchor in texel 0
   function automatic logic [POS_W-1:0] secondary_base(input logic [POS_W-1:0] start,
-                                                      input logic [POS_W-1:0] bits,
+                                                      input logic [INDEX_BITS_W-1:0] bits,
                                                       input logic [BLOCK_TEXEL_W-1:0] n);
-    return start + bits * POS_W'(n) - POS_W'(n != '0);
+    return start + POS_W'(bits) * POS_W'(n) - POS_W'(n != '0);
   endfunction
 
   // Index bits in use; an anchor index has its top bit implied as 0
@@ -117,13 +131,13 @@ module abt_decode_bc7
   end
 
   // Partition
-  logic [              1:0] subsets;
-  logic [      SHAPE_W-1:0] shape;
-  logic [              1:0] subset;
+  logic [1:0] subsets;
+  logic [SHAPE_W-1:0] shape;
+  logic [1:0] subset;
   logic [BLOCK_TEXEL_W-1:0] second_anchor;
   logic [BLOCK_TEXEL_W-1:0] third_anchor;
-  logic                     at_anchor;
-  logic [              1:0] anchors_before;
+  logic at_anchor;
+  logic [1:0] anchors_before;
 
   always_comb begin
     unique case (mode)
@@ -172,73 +186,56 @@ module abt_decode_bc7
     end
   end
 
-  // Index positions
-  logic [        POS_W-1:0] primary_pos;
-  logic [ INDEX_BITS_W-1:0] primary_bits;
-  logic [        POS_W-1:0] secondary_pos;
+  // Index windows of every texel at the fixed positions of each mode
   logic [BLOCK_W+PAD_W-1:0] padded;
-  logic [     WINDOW_W-1:0] primary_window;
-  logic [              2:0] window_offset;
-  logic [      INDEX_W-1:0] primary;
-  logic [  SECONDARY_W-1:0] secondary;
+  logic [MODES-1:0][TEXELS-1:0][WINDOW_W-1:0] primary_windows;
+  logic [1:0][TEXELS-1:0][SECONDARY_W-1:0] secondary_windows;
+
+  assign padded = {PAD_W'(0), block};
 
   always_comb begin
-    secondary_pos = '0;
-    unique case (mode)
-      3'd0: begin
-        primary_bits = 3'd3;
-        primary_pos  = primary_base(8'd83, 8'd3, texel);
+    for (int n = 0; n < TEXELS; n++) begin
+      for (int m = 0; m < MODES; m++) begin
+        primary_windows[m][n] =
+            padded[primary_base(PRIMARY_START[m], PRIMARY_BITS[m], 4'(n))+:WINDOW_W];
       end
-      3'd1: begin
-        primary_bits = 3'd3;
-        primary_pos  = primary_base(8'd82, 8'd3, texel);
+      for (int m = 0; m < 2; m++) begin
+        secondary_windows[m][n] =
+            padded[secondary_base(SECONDARY_START[m], SECONDARY_BITS[m], 4'(n))+:SECONDARY_W];
       end
-      3'd2: begin
-        primary_bits = 3'd2;
-        primary_pos  = primary_base(8'd99, 8'd2, texel);
-      end
-      3'd4: begin
-        primary_bits  = 3'd2;
-        primary_pos   = primary_base(8'd50, 8'd2, texel);
-        secondary_pos = secondary_base(8'd81, 8'd3, texel);
-      end
-      3'd5: begin
-        primary_bits  = 3'd2;
-        primary_pos   = primary_base(8'd66, 8'd2, texel);
-        secondary_pos = secondary_base(8'd97, 8'd2, texel);
-      end
-      3'd6: begin
-        primary_bits = 3'd4;
-        primary_pos  = primary_base(8'd65, 8'd4, texel);
-      end
-      default: begin
-        primary_bits = 3'd2;
-        primary_pos  = primary_base(8'd98, 8'd2, texel);
-      end
-    endcase
+    end
   end
 
-  // The window is read before the anchor count is known and trimmed after it
-  assign padded = {PAD_W'(0), block};
-  assign primary_window = padded[primary_pos+:WINDOW_W];
+  // The window is picked before the anchor count is known and trimmed after it
+  logic [INDEX_BITS_W-1:0] primary_bits;
+  logic [WINDOW_W-1:0] primary_window;
+  logic [2:0] window_offset;
+  logic [INDEX_W-1:0] primary;
+  logic mode_5;
+  logic [INDEX_BITS_W-1:0] secondary_bits;
+  logic [INDEX_W-1:0] secondary;
+
+  assign primary_bits = PRIMARY_BITS[mode];
+  assign primary_window = primary_windows[mode][texel];
   assign window_offset = 3'd2 - 3'(anchors_before);
   assign primary = primary_window[window_offset+:INDEX_W] & index_mask(primary_bits, at_anchor);
 
-  // Mode 5 has no third secondary bit, which the mask below drops
-  assign secondary = padded[secondary_pos+:SECONDARY_W] & SECONDARY_W'(index_mask(
-      (mode == 3'd4) ? 3'd3 : 3'd2, texel == '0
-  ));
+  assign mode_5 = (mode == 3'd5);
+  assign secondary_bits = SECONDARY_BITS[mode_5];
+  assign secondary = INDEX_W'(secondary_windows[mode_5][texel]) & index_mask(
+      secondary_bits, texel == '0
+  );
 
-  // Endpoints of the texel's subset and the indices it uses
+  // Endpoints of the texel's subset and the weights it uses
+  logic [INDEX_W-1:0] color_index;
+  logic [INDEX_BITS_W-1:0] color_bits;
+  logic [INDEX_W-1:0] alpha_index;
+  logic [INDEX_BITS_W-1:0] alpha_bits;
   texel_fields_t fields;
 
   always_comb begin
     fields = '0;
     fields.ends = '1;
-    fields.color_index = primary;
-    fields.color_bits = primary_bits;
-    fields.alpha_index = primary;
-    fields.alpha_bits = primary_bits;
     for (int e = 0; e < 2; e++) begin
       unique case (mode)
         3'd0: begin
@@ -289,23 +286,30 @@ module abt_decode_bc7
     end
 
     // Rotation and the second index set
+    color_index = primary;
+    color_bits  = primary_bits;
+    alpha_index = primary;
+    alpha_bits  = primary_bits;
     unique case (mode)
       3'd4: begin
         fields.rotation = block[6:5];
         if (block[7]) begin
-          fields.color_index = INDEX_W'(secondary);
-          fields.color_bits  = 3'd3;
+          color_index = secondary;
+          color_bits  = secondary_bits;
         end else begin
-          fields.alpha_index = INDEX_W'(secondary);
-          fields.alpha_bits  = 3'd3;
+          alpha_index = secondary;
+          alpha_bits  = secondary_bits;
         end
       end
       3'd5: begin
         fields.rotation = block[7:6];
-        fields.alpha_index = INDEX_W'(secondary);
+        alpha_index = secondary;
+        alpha_bits = secondary_bits;
       end
       default: ;
     endcase
+    fields.color_weight = index_weight(color_bits, color_index);
+    fields.alpha_weight = index_weight(alpha_bits, alpha_index);
 
     if (reserved) begin
       fields.ends = '0;
@@ -322,18 +326,16 @@ module abt_decode_bc7
   end
 
   // Interpolation and rotation
-  logic   [WEIGHT_W-1:0] color_weight;
-  logic   [WEIGHT_W-1:0] alpha_weight;
-  color_t                interpolated;
-  color_t                rotated;
-
-  assign color_weight = index_weight(fields_q.color_bits, fields_q.color_index);
-  assign alpha_weight = index_weight(fields_q.alpha_bits, fields_q.alpha_index);
+  color_t interpolated;
+  color_t rotated;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      interpolated[c] = interpolate(fields_q.ends[0][c], fields_q.ends[1][c],
-                                    (c == ALPHA) ? alpha_weight : color_weight);
+      interpolated[c] = interpolate(
+        fields_q.ends[0][c],
+        fields_q.ends[1][c],
+        (c == ALPHA) ? fields_q.alpha_weight : fields_q.color_weight
+      );
     end
     rotated = interpolated;
     unique case (fields_q.rotation)
