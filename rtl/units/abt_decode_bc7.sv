@@ -234,48 +234,57 @@ module abt_decode_bc7
   texel_fields_t fields;
 
   always_comb begin
+    // Modes 0 to 3 are opaque
     fields = '0;
     fields.ends = '1;
     for (int e = 0; e < 2; e++) begin
       unique case (mode)
+        // 3 subsets, RGB 4 bits, p-bit per endpoint
         3'd0: begin
           for (int c = 0; c < 3; c++) begin
             fields.ends[e][c] = widen5({block[5+4*(6*c+2*subset+e)+:4], block[77+2*subset+e]});
           end
         end
+        // 2 subsets, RGB 6 bits, p-bit per subset
         3'd1: begin
           for (int c = 0; c < 3; c++) begin
             fields.ends[e][c] = widen7({block[8+6*(4*c+2*subset+e)+:6], block[80+int'(subset)]});
           end
         end
+        // 3 subsets, RGB 5 bits
         3'd2: begin
           for (int c = 0; c < 3; c++) begin
             fields.ends[e][c] = widen5(block[9+5*(6*c+2*subset+e)+:5]);
           end
         end
+        // 2 subsets, RGB 7 bits, p-bit per endpoint
         3'd3: begin
           for (int c = 0; c < 3; c++) begin
             fields.ends[e][c] = {block[10+7*(4*c+2*subset+e)+:7], block[94+2*subset+e]};
           end
         end
+        // RGB 5 bits, A 6 bits
         3'd4: begin
           for (int c = 0; c < 3; c++) begin
             fields.ends[e][c] = widen5(block[8+5*(2*c+e)+:5]);
           end
           fields.ends[e][ALPHA] = widen6(block[38+6*e+:6]);
         end
+        // RGB 7 bits, A 8 bits
         3'd5: begin
           for (int c = 0; c < 3; c++) begin
             fields.ends[e][c] = widen7(block[8+7*(2*c+e)+:7]);
           end
           fields.ends[e][ALPHA] = block[50+8*e+:8];
         end
+        // RGBA 7 bits, p-bit per endpoint
         3'd6: begin
           for (int c = 0; c < 3; c++) begin
             fields.ends[e][c] = {block[7+7*(2*c+e)+:7], block[63+e]};
           end
           fields.ends[e][ALPHA] = {block[49+7*e+:7], block[63+e]};
         end
+        // Mode 7: 2 subsets, RGBA 5 bits, p-bit per endpoint
         default: begin
           for (int c = 0; c < 3; c++) begin
             fields.ends[e][c] = widen6({block[14+5*(4*c+2*subset+e)+:5], block[94+2*subset+e]});
