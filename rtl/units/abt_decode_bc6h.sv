@@ -1,7 +1,8 @@
-// One BC6H texel per clock. The first stage unpacks the block's endpoints for
-// the texel's subset, with the delta transform and sign extension, and picks
-// the texel's index weight. The second unquantizes the two endpoints and
-// interpolates them, and the third scales the result to FP16 bits.
+// One BC6H texel per clock. The first stage unpacks the endpoints of the
+// texel's subset and its index weight, the second unquantizes and interpolates
+// the endpoints, and the third scales the result to FP16 bits. Endpoint codes
+// are kept shifted up to bit 15, so that the delta transform wraps at the
+// endpoint precision by itself and unquantization needs no shifter.
 module abt_decode_bc6h
   import abt_pkg::*;
   import abt_bptc_tables_pkg::*;
@@ -23,15 +24,18 @@ module abt_decode_bc6h
   localparam int unsigned WEIGHT_W = 7;
   localparam int unsigned SUM_W = UNQ_W + WEIGHT_W - 1;
   localparam int unsigned WEIGHT_SHIFT = 6;
-  localparam int unsigned SCALED_W = ENDPOINT_W + 5;
+  localparam int unsigned SIGNED_SHIFT = 5;
+  localparam int unsigned UNSIGNED_SHIFT = 6;
+  localparam int unsigned SCALED_W = ENDPOINT_W + SIGNED_SHIFT;
   localparam int unsigned TEXELS = 16;
   localparam int unsigned MODE_W = 5;
   localparam int unsigned SHAPE_LSB = 77;
   localparam int unsigned SHAPE_W = 5;
   localparam int unsigned INDEX_LSB_TWO = 82;
   localparam int unsigned INDEX_LSB_ONE = 65;
-  localparam logic [WEIGHT_W-1:0] WEIGHT_MAX = 7'd64;
   localparam logic signed [SUM_W-1:0] WEIGHT_ROUND = 23'sd32;
+  localparam logic [ENDPOINT_W-1:0] CODE_SIGNED_MAX = 16'h7FFF;
+  localparam logic [ENDPOINT_W-1:0] CODE_SIGNED_MIN = 16'h8000;
   localparam logic [UNQ_W-1:0] UNQ_SIGNED_MAX = 17'h07FFF;
   localparam logic [UNQ_W-1:0] UNQ_SIGNED_MIN = 17'h18001;
   localparam logic [UNQ_W-1:0] UNQ_UNSIGNED_MAX = 17'h0FFFF;
@@ -86,19 +90,26 @@ module abt_decode_bc6h
     return mode_e'(field);
   endfunction
 
-  function automatic logic [WIDTH_W-1:0] precision_bits(input precision_e precision);
+  // Code shifted up to bit 15
+  function automatic channel_t align(input channel_t code, input precision_e precision);
     unique case (precision)
-      PREC_6:  return 5'd6;
-      PREC_7:  return 5'd7;
-      PREC_8:  return 5'd8;
-      PREC_9:  return 5'd9;
-      PREC_10: return 5'd10;
-      PREC_11: return 5'd11;
-      PREC_12: return 5'd12;
-      default: return 5'd16;
+      PREC_6:  return code << 10;
+      PREC_7:  return code << 9;
+      PREC_8:  return code << 8;
+      PREC_9:  return code << 7;
+      PREC_10: return code << 6;
+      PREC_11: return code << 5;
+      PREC_12: return code << 4;
+      default: return code;
     endcase
   endfunction
 
+  // Ones below the least significant bit of an aligned code
+  function automatic channel_t below_code(input precision_e precision);
+    return align('1, precision) ^ '1;
+  endfunction
+
+  // Delta widths in channel order
   function automatic logic [RGB-1:0][WIDTH_W-1:0] rgb_bits(input logic [WIDTH_W-1:0] red,
                                                            input logic [WIDTH_W-1:0] green,
                                                            input logic [WIDTH_W-1:0] blue);
@@ -126,69 +137,44 @@ module abt_decode_bc6h
     endcase
   endfunction
 
-  // Low bits of value, sign-extended from bit width - 1 when sign is set and
-  // zero-extended otherwise
-  function automatic channel_t extend(input channel_t value, input logic [WIDTH_W-1:0] width,
-                                      input logic sign);
+  // Low bits of value, sign-extended from bit width - 1
+  function automatic channel_t extend(input channel_t value, input logic [WIDTH_W-1:0] width);
     channel_t result;
-    logic top;
-    top = sign && value[4'(width-1'b1)];
     for (int position = 0; position < ENDPOINT_W; position++) begin
-      result[position] = (WIDTH_W'(position) < width) ? value[position] : top;
+      result[position] = (WIDTH_W'(position) < width) ? value[position] : value[4'(width-1'b1)];
     end
     return result;
   endfunction
 
-  // Unquantized endpoint at a precision of bits, given the code and code - 1
-  function automatic logic [UNQ_W-1:0] unquantize_bits(
-      input channel_t code, input channel_t code_less, input int unsigned bits,
-      input logic as_signed);
-    int unsigned shift;
+  // Unquantized endpoint of an aligned code. The zero, largest and, when
+  // signed, smallest codes are special. Any other code gets half a step added
+  // to its magnitude, which for a negative aligned code is code - 1 with the
+  // bits below the half step cleared.
+  function automatic logic [UNQ_W-1:0] unquantize(input channel_t code, input channel_t below,
+                                                  input logic full, input logic as_signed);
     channel_t half_step;
-    channel_t unsigned_max;
-    channel_t signed_max;
-    channel_t signed_min;
-    shift = ENDPOINT_W - bits;
-    half_step = channel_t'((32'd1 << shift) >> 1);
-    unsigned_max = channel_t'((32'd1 << bits) - 1);
-    signed_max = unsigned_max >> 1;
-    signed_min = ~signed_max;
-    if (bits == ENDPOINT_W) begin
+    channel_t step_mask;
+    half_step = below ^ (below >> 1);
+    step_mask = {below[ENDPOINT_W-2:0], 1'b1};
+    if (full) begin
       return {as_signed && code[ENDPOINT_W-1], code};
     end
     if (code == '0) begin
       return '0;
     end
     if (!as_signed) begin
-      return (code == unsigned_max) ? UNQ_UNSIGNED_MAX : {1'b0, (code << shift) | half_step};
+      return &(code | below) ? UNQ_UNSIGNED_MAX : {1'b0, code | half_step};
     end
-    if (code == signed_max) begin
+    if ((code | below) == CODE_SIGNED_MAX) begin
       return UNQ_SIGNED_MAX;
     end
-    if (code == signed_min || code == signed_min + 1'b1) begin
+    if ((code | step_mask) == (CODE_SIGNED_MIN | step_mask)) begin
       return UNQ_SIGNED_MIN;
     end
     if (code[ENDPOINT_W-1]) begin
-      return {1'b1, (code_less << shift) | half_step};
+      return {1'b1, (code - 1'b1) & ~(below >> 1)};
     end
-    return {1'b0, (code << shift) | half_step};
-  endfunction
-
-  // A negative code shifts code - 1, which is shared by every precision
-  function automatic logic [UNQ_W-1:0] unquantize(input channel_t code, input precision_e precision,
-                                                  input logic as_signed);
-    channel_t code_less;
-    code_less = code - 1'b1;
-    unique case (precision)
-      PREC_6:  return unquantize_bits(code, code_less, 6, as_signed);
-      PREC_7:  return unquantize_bits(code, code_less, 7, as_signed);
-      PREC_8:  return unquantize_bits(code, code_less, 8, as_signed);
-      PREC_9:  return unquantize_bits(code, code_less, 9, as_signed);
-      PREC_10: return unquantize_bits(code, code_less, 10, as_signed);
-      PREC_11: return unquantize_bits(code, code_less, 11, as_signed);
-      PREC_12: return unquantize_bits(code, code_less, 12, as_signed);
-      default: return unquantize_bits(code, code_less, 16, as_signed);
-    endcase
+    return {1'b0, code | half_step};
   endfunction
 
   // Block stage: mode and endpoint fields
@@ -485,30 +471,28 @@ module abt_decode_bc6h
   assign subset = info.two_regions && partition_subset(2'd2, {1'b0, shape}, texel) != 2'd0;
   assign anchor = anchor_texel(2'd2, {1'b0, shape}, 2'd1);
 
-  // Endpoint pair of the subset. Deltas are sign-extended at their own width
-  // and added to endpoint 0, and the sum wraps at the endpoint precision. An
-  // untransformed mode adds them to zero instead.
+  // Endpoint pair of the subset, aligned. Deltas are sign-extended at their own
+  // width and added to endpoint 0, and the 16-bit sum wraps at the precision.
+  // An untransformed mode adds them to zero instead.
   logic [RGB-1:0][ENDPOINT_W-1:0] low;
   logic [RGB-1:0][ENDPOINT_W-1:0] high;
 
   always_comb begin
-    logic [WIDTH_W-1:0] precision;
-    logic delta_sign;
-    precision  = precision_bits(info.precision);
-    delta_sign = is_signed || info.transformed;
     for (int channel = 0; channel < RGB; channel++) begin
       logic [ENDPOINTS-1:0][ENDPOINT_W-1:0] fields;
+      logic [WIDTH_W-1:0] delta_bits;
       channel_t base;
       channel_t offset;
       channel_t low_delta;
       channel_t high_delta;
       fields = (channel == 0) ? r : (channel == 1) ? g : b;
-      base = extend(fields[0], precision, is_signed);
+      delta_bits = info.delta_bits[channel];
+      base = align(fields[0], info.precision);
       offset = info.transformed ? base : '0;
-      low_delta = extend(fields[2], info.delta_bits[channel], delta_sign);
-      high_delta = extend(subset ? fields[3] : fields[1], info.delta_bits[channel], delta_sign);
-      low[channel] = subset ? extend(offset + low_delta, precision, is_signed) : base;
-      high[channel] = extend(offset + high_delta, precision, is_signed);
+      low_delta = align(extend(fields[2], delta_bits), info.precision);
+      high_delta = align(extend(subset ? fields[3] : fields[1], delta_bits), info.precision);
+      low[channel] = subset ? offset + low_delta : base;
+      high[channel] = offset + high_delta;
     end
   end
 
@@ -568,31 +552,36 @@ module abt_decode_bc6h
   logic [RGB-1:0][UNQ_W-1:0] unq_high;
 
   always_comb begin
+    channel_t below;
+    logic full;
+    below = below_code(end_precision);
+    full  = end_precision == PREC_16;
     for (int channel = 0; channel < RGB; channel++) begin
-      unq_low[channel]  = unquantize(end_low[channel], end_precision, end_signed);
-      unq_high[channel] = unquantize(end_high[channel], end_precision, end_signed);
+      unq_low[channel]  = unquantize(end_low[channel], below, full, end_signed);
+      unq_high[channel] = unquantize(end_high[channel], below, full, end_signed);
     end
   end
 
+  // Weighted sum (64 - w) * low + w * high, taken as 64 * low + w * (high - low)
+  // to need one multiply. Its low bits are only rounding.
   logic [RGB-1:0][UNQ_W-1:0] value;
   logic value_signed;
 
   always_ff @(posedge clk) begin
     if (enable[1]) begin
       for (int channel = 0; channel < RGB; channel++) begin
-        logic signed [ UNQ_W-1:0] low_value;
-        logic signed [ UNQ_W-1:0] high_value;
-        logic signed [WEIGHT_W:0] low_weight;
-        logic signed [WEIGHT_W:0] high_weight;
-        // The weights sum to 64, so the low bits are only rounding
+        logic signed [UNQ_W-1:0] low_value;
+        logic signed [UNQ_W-1:0] high_value;
+        logic signed [UNQ_W:0] difference;
+        logic signed [WEIGHT_W:0] weight;
         /* verilator lint_off UNUSEDSIGNAL */
-        logic signed [ SUM_W-1:0] sum;
+        logic signed [SUM_W-1:0] sum;
         /* verilator lint_on UNUSEDSIGNAL */
         low_value = unq_low[channel];
         high_value = unq_high[channel];
-        low_weight = {1'b0, WEIGHT_MAX - end_weight};
-        high_weight = {1'b0, end_weight};
-        sum = low_value * low_weight + high_value * high_weight + WEIGHT_ROUND;
+        difference = high_value - low_value;
+        weight = {1'b0, end_weight};
+        sum = (SUM_W'(low_value) <<< WEIGHT_SHIFT) + difference * weight + WEIGHT_ROUND;
         value[channel] <= sum[WEIGHT_SHIFT+:UNQ_W];
       end
       value_signed <= end_signed;
@@ -614,11 +603,11 @@ module abt_decode_bc6h
         /* verilator lint_on UNUSEDSIGNAL */
         negative = value_signed && value[channel][UNQ_W-1];
         magnitude = negative ? ~value[channel][ENDPOINT_W-1:0] : value[channel][ENDPOINT_W-1:0];
-        scaled = {magnitude, {5{negative}}} - SCALED_W'(magnitude);
+        scaled = {magnitude, {SIGNED_SHIFT{negative}}} - SCALED_W'(magnitude);
         if (value_signed) begin
-          half[channel] <= {negative && value[channel] != '1, scaled[SCALED_W-2:5]};
+          half[channel] <= {negative && value[channel] != '1, scaled[SIGNED_SHIFT+:FP16_W-1]};
         end else begin
-          half[channel] <= {1'b0, scaled[SCALED_W-1:6]};
+          half[channel] <= {1'b0, scaled[UNSIGNED_SHIFT+:FP16_W-1]};
         end
       end
     end
