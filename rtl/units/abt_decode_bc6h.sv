@@ -31,6 +31,7 @@ module abt_decode_bc6h
   localparam int unsigned MODE_W = 5;
   localparam int unsigned SHAPE_LSB = 77;
   localparam int unsigned SHAPE_W = 5;
+  // First index bit of two-region and one-region modes
   localparam int unsigned INDEX_LSB_TWO = 82;
   localparam int unsigned INDEX_LSB_ONE = 65;
   localparam logic signed [SUM_W-1:0] WEIGHT_ROUND = 23'sd32;
@@ -590,7 +591,8 @@ module abt_decode_bc6h
 
   // Final scaling by 31/64, or by 31/32 on the magnitude of a signed value.
   // A negative value is inverted, which gives its magnitude less one, and the
-  // low ones put that one back into 31 * magnitude.
+  // low ones put that one back into 31 * magnitude. A value of -1 scales to
+  // zero and so gets no sign bit.
   logic [RGB-1:0][FP16_W-1:0] half;
 
   always_ff @(posedge clk) begin
