@@ -198,6 +198,15 @@ async def model_against_pillow(dut):
 async def builder_round_trip(dut):
     """Every field the builder places is read back from the same place by the model."""
     rng = random.Random("bc7-builder")
+
+    # Worked example of the specification: mode 2, partition 6, texel (1, 2) in subset 1 with its
+    # index at block bits 115 and 116
+    indices = [0] * TEXELS
+    indices[9] = 3
+    example = blocks.build(2, partition=6, colors=[[[0] * 3] * 2] * 3, pbits=[], indices=indices)
+    assert int.from_bytes(example, "little") == (1 << 2) | (6 << 3) | (3 << 115)
+    assert bc7.subset_of(2, 6, 9) == 1
+
     for _ in range(5000):
         mode = rng.randrange(len(bc7.MODES))
         block = blocks.random_block_of(mode, rng)
