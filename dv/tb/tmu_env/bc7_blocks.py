@@ -16,6 +16,10 @@ class BitWriter:
         self.position += width
 
 
+def _pbit_count(info):
+    return 2 * info.subsets * info.endpoint_pbits + info.subsets * info.shared_pbits
+
+
 def _random_indices(rng, widths):
     return [rng.getrandbits(width) for width in widths]
 
@@ -31,7 +35,7 @@ def build(mode, *, partition=0, rotation=0, index_selection=0, colors=None, alph
     """
     rng = rng or random.Random()
     info = MODES[mode]
-    pbit_count = 2 * info.subsets * info.endpoint_pbits + info.subsets * info.shared_pbits
+    pbit_count = _pbit_count(info)
     if colors is None:
         colors = [[[rng.getrandbits(info.color_bits) for _ in range(3)] for _ in range(2)]
                   for _ in range(info.subsets)]
@@ -92,7 +96,7 @@ def _extreme(mode, partition, value, rng):
     info = MODES[mode]
     color = (1 << info.color_bits) - 1 if value else 0
     alpha = (1 << info.alpha_bits) - 1 if value else 0
-    pbit_count = 2 * info.subsets * info.endpoint_pbits + info.subsets * info.shared_pbits
+    pbit_count = _pbit_count(info)
     return build(mode, partition=partition, colors=[[[color] * 3] * 2] * info.subsets,
                  alphas=[[alpha] * 2] * info.subsets, pbits=[value] * pbit_count, rng=rng)
 
@@ -103,7 +107,7 @@ def _ramp(mode, rng, rotation=0, index_selection=0):
     partition = rng.getrandbits(info.partition_bits)
     ones = (1 << info.color_bits) - 1
     alpha = (1 << info.alpha_bits) - 1
-    pbit_count = 2 * info.subsets * info.endpoint_pbits + info.subsets * info.shared_pbits
+    pbit_count = _pbit_count(info)
     if info.endpoint_pbits:
         pbits = [0, 1] * info.subsets
     else:
