@@ -103,8 +103,8 @@ def reserved_block(rng, code):
 def neg_inf_blocks():
     """The two -Inf cases of BC6H_SF16, in the 16-bit mode with all three channels alike.
 
-    Texel n takes index n, so texels 0 to 7 have weights below 32 and texels 8 to 15 show
-    the values either side of the -Inf boundary in the second block.
+    Texel n takes index n, so texels 0 to 7 have weights below 32. In the second block
+    texels 8 to 15 decode to -32767 (0xFBFF), just past the -Inf case.
     """
     indices = list(range(TEXELS))
     most_negative = -32768
