@@ -161,6 +161,7 @@ def decode_block(block: bytes, signed: bool) -> list:
                 value = _signed(value, width)
             if transformed and end > 0:
                 value = (row[0] + value) & ((1 << endpoint_bits) - 1)
+                # The wrapped sum is read back as a signed value for BC6H_SF16
                 if signed:
                     value = _signed(value, endpoint_bits)
             row.append(value)
