@@ -194,7 +194,9 @@ def finish(value, signed):
     if not signed:
         return (value * 31) >> 6
     if value < 0:
-        return (((-value) * 31) >> 5) | 0x8000
+        # A magnitude that scales to zero keeps no sign, so -1 gives +0.0
+        magnitude = ((-value) * 31) >> 5
+        return magnitude | 0x8000 if magnitude else 0
     return (value * 31) >> 5
 
 

@@ -130,7 +130,8 @@ def _finish(value, signed):
     if not signed:
         return (value * 31) >> 6
     if value < 0:
-        return 0x8000 | ((-value * 31) >> 5)
+        magnitude = (-value * 31) >> 5
+        return 0x8000 | magnitude if magnitude != 0 else 0x0000
     return (value * 31) >> 5
 
 

@@ -125,12 +125,13 @@ HAND_NEG_INF = (
 )
 
 # Mode 14, signed, every base -1 and every delta 0, so each texel interpolates to
-# -1. The final scaling gives a magnitude of 31 >> 5 = 0 with the sign bit ORed
-# in, which is -0.0 (0x8000).
+# -1. The final scaling gives a magnitude of 31 >> 5 = 0 and takes the sign
+# after that, so the result is +0.0 (0x0000), not -0.0, as the interface
+# specification's BC7 and BC6H subsection requires.
 HAND_NEG_ZERO = (
     0b01111 | 0x3FF << 5 | 0x3FF << 15 | 0x3FF << 25 | 0x3F << 39 | 0x3F << 49 | 0x3F << 59,
     True,
-    {"rest": (0x8000, 0x8000, 0x8000)},
+    {"rest": (0x0000, 0x0000, 0x0000)},
 )
 
 HAND_BLOCKS = {
