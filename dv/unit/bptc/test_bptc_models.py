@@ -128,7 +128,7 @@ HAND_NEG_INF = (
 # -1. The final scaling gives a magnitude of 31 >> 5 = 0 and takes the sign
 # after that, so the result is +0.0 (0x0000), not -0.0, as the interface
 # specification's BC7 and BC6H subsection requires.
-HAND_NEG_ZERO = (
+HAND_MINUS_ONE = (
     0b01111 | 0x3FF << 5 | 0x3FF << 15 | 0x3FF << 25 | 0x3F << 39 | 0x3F << 49 | 0x3F << 59,
     True,
     {"rest": (0x0000, 0x0000, 0x0000)},
@@ -139,7 +139,7 @@ HAND_BLOCKS = {
     "transformed two-region": HAND_TRANSFORMED,
     "signed negative endpoints": HAND_SIGNED,
     "signed 16-bit -Inf": HAND_NEG_INF,
-    "signed -0": HAND_NEG_ZERO,
+    "signed value of -1": HAND_MINUS_ONE,
 }
 
 
