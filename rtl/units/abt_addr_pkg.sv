@@ -39,7 +39,9 @@ package abt_addr_pkg;
     unique case (format)
       FMT_RGBA16F: shape = '{kind: TILE_TEXEL64, shift_x: 3'd2, shift_y: 3'd2};
       FMT_BC1, FMT_BC4: shape = '{kind: TILE_BLOCK8, shift_x: 3'd4, shift_y: 3'd4};
-      FMT_BC2, FMT_BC3, FMT_BC5: shape = '{kind: TILE_BLOCK16, shift_x: 3'd4, shift_y: 3'd3};
+      FMT_BC2, FMT_BC3, FMT_BC5, FMT_BC6H_UF16, FMT_BC6H_SF16, FMT_BC7: begin
+        shape = '{kind: TILE_BLOCK16, shift_x: 3'd4, shift_y: 3'd3};
+      end
       default: shape = '{kind: TILE_TEXEL32, shift_x: 3'd3, shift_y: 3'd2};
     endcase
     return shape;

@@ -119,10 +119,11 @@ module abt_dsc_fetch
     height = {1'b0, desc.height_m1} + (DIM_W + 1)'(1);
     larger = (width > height) ? width : height;
     ok = desc.valid && (desc.reserved == '0);
-    ok = ok && (desc.format <= 4'(FMT_BC5));
+    ok = ok && (desc.format <= 4'(FMT_BC7));
     if (desc.srgb) begin
       ok = ok && (desc.format == 4'(FMT_RGBA8) || desc.format == 4'(FMT_BC1)
-                  || desc.format == 4'(FMT_BC2) || desc.format == 4'(FMT_BC3));
+                  || desc.format == 4'(FMT_BC2) || desc.format == 4'(FMT_BC3)
+                  || desc.format == 4'(FMT_BC7));
     end
     ok = ok && (desc.view != 2'd3);
     ok = ok && (desc.base[LINE_OFS_W-1:0] == '0);

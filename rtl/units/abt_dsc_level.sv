@@ -56,7 +56,7 @@ module abt_dsc_level
         start_w_log2 = 3'd4;
         start_h_log2 = 3'd4;
       end
-      FMT_BC2, FMT_BC3, FMT_BC5: begin
+      FMT_BC2, FMT_BC3, FMT_BC5, FMT_BC6H_UF16, FMT_BC6H_SF16, FMT_BC7: begin
         start_w_log2 = 3'd4;
         start_h_log2 = 3'd3;
       end

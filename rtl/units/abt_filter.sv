@@ -404,7 +404,7 @@ module abt_filter
                                                           input int channel);
     case (format)
       FMT_RGB10A2: return (channel == CHANNELS - 1) ? DENOM_UNORM2 : DENOM_UNORM10;
-      FMT_RG16F, FMT_RGBA16F, FMT_R32F: return DENOM_ONE;
+      FMT_RG16F, FMT_RGBA16F, FMT_R32F, FMT_BC6H_UF16, FMT_BC6H_SF16: return DENOM_ONE;
       default: return (srgb && channel < CHANNELS - 1) ? DENOM_ONE : DENOM_UNORM8;
     endcase
   endfunction
