@@ -1,22 +1,25 @@
-// One texel of a decode pass. Its bits are picked out of the bank row, with BC
-// blocks expanded to 8-bit RGBA, and the word is registered with the pass.
-// The registered word is then converted to the exact channel terms of the
-// filter.
+// One texel of a decode pass. BC1 to BC5 texels are expanded to 8-bit RGBA as
+// they are picked out of the bank row, and the other uncompressed words are
+// taken as they are. Those words then wait beside the BC7 and BC6H decoders for
+// as many stages as the decoders take, and only the path of the pass's format
+// loads. The word at the end is registered and converted to the exact channel
+// terms of the filter.
 module abt_decode_texel
   import abt_pkg::*;
   import abt_filter_pkg::*;
 #(
     localparam int unsigned KIND_W = $bits(format_e) + 1
 ) (
-    input  logic                         clk,
-    input  logic                         enable,
-    input  logic        [BANK_ROW_W-1:0] bank_row,
-    input  logic                         row_word,
-    input  logic                         row_half,
-    input  logic        [           3:0] block_texel,
-    input  format_e                      held_format,
-    input  logic        [    KIND_W-1:0] picked_kind,
-    output texel_term_t [  CHANNELS-1:0] terms
+    input  logic                            clk,
+    input  logic        [  BPTC_STAGES-1:0] stage_enable,
+    input  logic                            picked_enable,
+    input  logic        [   BANK_ROW_W-1:0] bank_row,
+    input  logic                            row_word,
+    input  logic                            row_half,
+    input  logic        [BLOCK_TEXEL_W-1:0] block_texel,
+    input  format_e     [    BPTC_STAGES:0] stage_format,
+    input  logic        [       KIND_W-1:0] picked_kind,
+    output texel_term_t [     CHANNELS-1:0] terms
 );
 
   typedef texel_term_t [CHANNELS-1:0] rgba_t;
@@ -31,6 +34,10 @@ module abt_decode_texel
 
   function automatic logic is_bc(input format_e format);
     return format inside {FMT_BC1, FMT_BC2, FMT_BC3, FMT_BC4, FMT_BC5};
+  endfunction
+
+  function automatic logic is_bc6h(input format_e format);
+    return format inside {FMT_BC6H_UF16, FMT_BC6H_SF16};
   endfunction
 
   // BC colour endpoint to 8-bit RGB, red in the top byte
@@ -141,23 +148,88 @@ module abt_decode_texel
   // Texel bits out of the bank row
   logic [WORD_W-1:0] word;
   logic [WORD_W-1:0] selected;
-  logic [WORD_W-1:0] picked;
 
   assign word = bank_row[WORD_W*row_word+:WORD_W];
 
   always_comb begin
-    if (is_bc(held_format)) begin
-      selected = {32'd0, bc_texel(held_format, bank_row, row_word, block_texel)};
-    end else if (held_format == FMT_RGBA16F) begin
+    if (is_bc(stage_format[0])) begin
+      selected = {32'd0, bc_texel(stage_format[0], bank_row, row_word, block_texel)};
+    end else if (stage_format[0] == FMT_RGBA16F) begin
       selected = word;
     end else begin
       selected = {32'd0, word[32*row_half+:32]};
     end
   end
 
+  // Stage loads of the three paths, each only for the formats it serves
+  logic [BPTC_STAGES-1:0] bc7_enable;
+  logic [BPTC_STAGES-1:0] bc6h_enable;
+  logic [BPTC_STAGES-1:0] word_enable;
+
+  always_comb begin
+    for (int stage = 0; stage < BPTC_STAGES; stage++) begin
+      bc7_enable[stage] = stage_enable[stage] && (stage_format[stage] == FMT_BC7);
+      bc6h_enable[stage] = stage_enable[stage] && is_bc6h(stage_format[stage]);
+      word_enable[stage] = stage_enable[stage] && (stage_format[stage] != FMT_BC7) &&
+          !is_bc6h(stage_format[stage]);
+    end
+  end
+
+  // Block decoders
+  logic [        31:0] bc7_rgba;
+  logic [3*FP16_W-1:0] bc6h_rgb;
+
+  abt_decode_bc7 u_bc7 (
+      .clk(clk),
+      .enable(bc7_enable),
+      .block(bank_row),
+      .texel(block_texel),
+      .rgba(bc7_rgba)
+  );
+
+  abt_decode_bc6h u_bc6h (
+      .clk(clk),
+      .enable(bc6h_enable),
+      .block(bank_row),
+      .texel(block_texel),
+      .is_signed(stage_format[0] == FMT_BC6H_SF16),
+      .rgb(bc6h_rgb)
+  );
+
+  // Other formats wait as many stages as the decoders take
+  logic [BPTC_STAGES-1:0][WORD_W-1:0] waiting;
+
   always_ff @(posedge clk) begin
-    if (enable) begin
-      picked <= selected;
+    if (word_enable[0]) begin
+      waiting[0] <= selected;
+    end
+    for (int stage = 1; stage < BPTC_STAGES; stage++) begin
+      if (word_enable[stage]) begin
+        waiting[stage] <= waiting[stage-1];
+      end
+    end
+  end
+
+  // Word of the pass after the last stage. The decoder outputs leave their last
+  // register through logic of their own, so only this mux may follow them.
+  localparam logic [FP16_W-1:0] FP16_ONE = 16'h3C00;
+
+  logic [WORD_W-1:0] ended;
+  logic [WORD_W-1:0] picked;
+
+  always_comb begin
+    if (stage_format[BPTC_STAGES] == FMT_BC7) begin
+      ended = {32'd0, bc7_rgba};
+    end else if (is_bc6h(stage_format[BPTC_STAGES])) begin
+      ended = {FP16_ONE, bc6h_rgb};
+    end else begin
+      ended = waiting[BPTC_STAGES-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (picked_enable) begin
+      picked <= ended;
     end
   end
 
@@ -222,7 +294,8 @@ module abt_decode_texel
     return term;
   endfunction
 
-  // Per-format conversion; BC texels arrive as RGBA8
+  // Per-format conversion; BC1 to BC5 and BC7 texels arrive as RGBA8, and BC6H
+  // texels as RGBA16F with alpha one
   function automatic rgba_t decode_word(input format_e format, input logic srgb,
                                         input logic [WORD_W-1:0] bits);
     rgba_t color;
@@ -241,7 +314,7 @@ module abt_decode_texel
         color[0] = fp16_term(texel32[15:0]);
         color[1] = fp16_term(texel32[31:16]);
       end
-      FMT_RGBA16F: begin
+      FMT_RGBA16F, FMT_BC6H_UF16, FMT_BC6H_SF16: begin
         for (int channel = 0; channel < CHANNELS; channel++) begin
           color[channel] = fp16_term(bits[16*channel+:16]);
         end
