@@ -198,7 +198,7 @@ rebuilds the same wait from the ports and proves that the data store's watch
 matches it in every cycle.
 
 Decode (``abt_decode``) turns 16 texels per clock into exact channel values,
-including the sRGB table and BC1 to BC5. The filter (``abt_filter``) weights
+including the sRGB table, BC1 to BC5 and the BC7 and BC6H decoders. The filter (``abt_filter``) weights
 every texel exactly, with border colours and cube corners folded in, sums each
 lane over all passes of its quad without loss and rounds once to FP16. Result
 return (``abt_ret``) sends result
@@ -391,6 +391,77 @@ bursts finish in any order, but the beat order within a burst is fixed, so
 each beat is written to its slot as it arrives and no reassembly buffer is
 needed.
 
+Decode
+======
+
+Decode takes one pass per clock from the data store, 16 bank rows with their
+texel references, and hands the filter the channel terms of every texel. Each
+texel has its own texel unit (``abt_decode_texel``), which contains:
+
+* the selection of the texel's bits out of its bank row, with BC1 to BC5
+  blocks expanded to 8-bit RGBA on the way,
+* a BC7 decoder (``abt_decode_bc7``) and a BC6H decoder (``abt_decode_bc6h``),
+  each fed the whole row as its block and the texel's index in the block,
+* three delay registers, in which the selected word of every other format
+  waits while a block format is being decoded,
+* the picked word register and the conversion to channel terms (the sRGB
+  table, FP16 and R32F).
+
+A pass goes through the registers below, and every format goes through all
+of them.
+
+.. list-table:: Decode pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Register contents
+   * - 1
+     - the pass as the data store sent it (held)
+   * - 2 to 4
+     - the three stages of the block decoders, or the selected word in the
+       delay registers, and the pass record (marks, pass info, fault fields,
+       texel references)
+   * - 5
+     - one 64-bit word per texel (picked): 8-bit RGBA for RGBA8, BC1 to BC5
+       and BC7, ``{0x3C00, B, G, R}`` in FP16 for BC6H, the word as read for
+       the other formats
+   * - 6
+     - channel terms in the output skid buffer
+
+Conversion then sees only words it already knows. A BC7 word converts like
+RGBA8, through the sRGB table when srgb is set, and a BC6H word converts like
+RGBA16F, so the -Inf texel of BC6H_SF16 gets the infinity flags of any
+infinite FP16 texel.
+
+The depth is fixed because the filter adds the passes of a quad in the order
+they come, and results leave without a reordering buffer. Two textures of
+different formats can have passes in decode at the same time. If an RGBA8
+pass took three cycles fewer than a BC7 pass, it would either overtake the BC7
+pass ahead of it or have to wait behind it, and every format change would
+cost a bubble and a hazard check. With one depth there is one valid flag per
+register and one stall, the same as for the other units. The price is three
+cycles on every quad and the delay registers, 3 x 64 bits per texel beside
+three copies of the pass record.
+
+The format and sRGB flag of each register's pass are kept apart from the pass
+record, copied once per lane (the kinds), because they select in every texel's
+muxes. A texel unit loads only the path of its pass's format in each stage:
+the BC7 decoder for BC7, the BC6H decoder for both BC6H formats and the delay
+registers for the rest. A decoder therefore holds still while other formats go
+by, and its registers always hold the last block pass that reached them, which
+is the pass in the same register of the record. Only the 3-way mux of the
+picked word follows the decoders' last registers, because their outputs leave
+those registers through logic of their own.
+
+The bound checker (``abt_decode_chk``) follows the passes from the ports. It
+asserts that they leave in the order they came, each exactly once and with its
+own record, that the pass count matches the valid flags and the skid buffer,
+that a register loads only when a pass reaches it, that the kinds match the
+record in every register, and that unread texels leave with zero colour. It
+also asserts that no BC7 or BC6H texel is a NaN, that no BC6H_UF16 texel is
+negative or infinite and that BC6H alpha is 1.0.
+
 The filter
 ==========
 
@@ -544,9 +615,11 @@ Addressing     Skid buffer in front of the splitter. One copy per stage of
                sequencer. The splitter loads its pass in groups of 192 bits,
                each on its own copy of its valid flag and of the output
                buffer's ready.
-Decode         Output skid buffer. The entry and selection registers load in
-               groups of 256 bits, and the format and sRGB flag are copied
-               per lane for the select and convert muxes of its texels.
+Decode         Output skid buffer. The entry and record registers load in
+               groups of 256 bits, each texel unit takes one copy per
+               decoder stage and each lane one for its picked words. The
+               format and sRGB flag are copied per lane in every register
+               for the select and convert muxes of its texels.
 Filter         Output skid buffer, which also holds the entries to unpin.
                One copy per block of each tap, sum and round unit (the sum
                aligns each term on its own), per stage of the pass fields
