@@ -712,8 +712,10 @@ Files                   Registers and RAMs without reset    What the read waits 
                         and check stages, pass assembly     ERROR texels), the check stage's go, the
                                                             watch open flag, the first retired
                                                             sub-pass of a pass
-``abt_decode*``,        held texels, pipelines, end         their valid flags, colours of unused
-``abt_filter*``         registers, border colour RAM        texels cleared, a non-null pass with a
+``abt_decode*``,        held texels, pipelines, decoder     their valid flags, and in decode also the
+``abt_filter*``         stages and delay registers, end     format of the pass (only its own path
+                        registers, border colour RAM        loads and is picked), colours of unused
+                                                            texels cleared, a non-null pass with a
                                                             border texel for the border RAM
 ``abt_regs``,           skid data, done tag                 the head or done valid (unmapped addresses
 ``abt_ret``                                                 read zero with PSLVERR)
