@@ -2,6 +2,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 PYTHON ?= $(BUILD)/venv/bin/python
+VENV := $(BUILD)/venv/installed
 RTL_F := rtl/abt_tmu.f
 CHK_F := rtl/chk.f
 TOP := abt_tmu
@@ -26,9 +27,10 @@ endif
 
 all: lint elab test
 
-venv: $(PYTHON)
+venv: $(VENV)
 
-$(PYTHON): dv/requirements.txt
+# A stamp of its own, because touching the interpreter would follow its link
+$(VENV): dv/requirements.txt
 	python3.11 -m venv $(BUILD)/venv
 	$(BUILD)/venv/bin/pip install -q -r dv/requirements.txt
 	touch $@
@@ -44,7 +46,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-test: $(PYTHON)
+test: $(VENV)
 	$(PYTHON) dv/run.py --build $(BUILD)/sim
 
 model:

@@ -8,7 +8,7 @@ COVERAGE_JOBS ?=
 # One run of the suite with coverage builds. The target fails on a failing test, a missing
 # figure or a figure below its target, after the report has been printed. The test count
 # is printed again as the last line, so that CI can read it.
-coverage: $(PYTHON)
+coverage: $(VENV)
 	@start=$$(date +%s); mkdir -p $(COVERAGE_BUILD); \
 	$(PYTHON) dv/run.py --build $(COVERAGE_BUILD) --coverage $(if $(COVERAGE_JOBS),--jobs $(COVERAGE_JOBS)) \
 		| tee $(COVERAGE_BUILD)/tests.log; tests=$${PIPESTATUS[0]}; \

@@ -53,7 +53,7 @@ GATESIM_TEST_abt_addr = --top abt_addr_flat --tests dv/unit/addr --module test_g
 
 .PHONY: gatesim
 
-gatesim: $(PYTHON)
+gatesim: $(VENV)
 	@case "$(GATESIM_SIM)" in icarus|verilator) ;; *) echo "gatesim: GATESIM_SIM must be icarus or verilator"; exit 1;; esac
 	@test -f $(GATESIM_NETLIST) || { echo "gatesim: missing netlist $(GATESIM_NETLIST) (make synth SYNTH_TOP=$(GATESIM_TOP))"; exit 1; }
 	@test -n "$(filter-out %/empty.v,$(GATESIM_CELLS))" || { echo "gatesim: no ASAP7 cell models under $(FLOW_HOME)"; exit 1; }

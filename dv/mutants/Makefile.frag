@@ -6,5 +6,5 @@ MUTANT_ARGS ?=
 
 .PHONY: mutants
 
-mutants: $(PYTHON)
+mutants: $(VENV)
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(MUTANT_ARGS) $(MUTANT_UNITS)

@@ -49,7 +49,7 @@ def tile_shape(fmt):
         return 2, 2
     if fmt in (5, 8):
         return 4, 4
-    if fmt in (6, 7, 9):
+    if fmt in (6, 7, 9, 10, 11, 12):
         return 4, 3
     return 3, 2
 
@@ -70,7 +70,7 @@ def level_table(desc):
 
 
 def random_descriptor(rng):
-    fmt = rng.randrange(10)
+    fmt = rng.randrange(13)
     view = rng.randrange(3)
     if view == 2:
         width = height = rng.choice([1, 2, 16, 100, 1024, 16384])
@@ -81,7 +81,7 @@ def random_descriptor(rng):
         layers = 1 if view == 0 else rng.randrange(1, 2049)
     max_levels = max(width, height).bit_length()
     desc = {"base": rng.getrandbits(41) << 7, "format": fmt,
-            "srgb": int(fmt in (0, 5, 6, 7) and rng.random() < 0.5), "view": view, "valid": 1,
+            "srgb": int(fmt in (0, 5, 6, 7, 12) and rng.random() < 0.5), "view": view, "valid": 1,
             "width_m1": width - 1, "height_m1": height - 1, "layers_m1": layers - 1,
             "levels_m1": rng.randrange(min(max_levels, 15)), "reserved": 0}
     good = True
@@ -93,9 +93,9 @@ def random_descriptor(rng):
         elif flaw == 1:
             desc["reserved"] = 1 << rng.randrange(157)
         elif flaw == 2:
-            desc["format"] = rng.randrange(10, 16)
+            desc["format"] = rng.randrange(13, 16)
         elif flaw == 3:
-            desc["format"] = rng.choice([1, 2, 3, 4, 8, 9])
+            desc["format"] = rng.choice([1, 2, 3, 4, 8, 9, 10, 11])
             desc["srgb"] = 1
         elif flaw == 4:
             desc["view"] = 3
