@@ -531,10 +531,11 @@ the way out. A double-bit error, or a bad line state found at the FIFO head,
 makes the data store rewind to the failing entry while the refetch entry reads
 the line again into the same slot, using the physical address recorded when
 the slot's fill issued. The refetch has priority on the AR channel, so a warp
-whose line was resident finishes in about 45 + 270 + 7 cycles. The worst case,
-a line filled for the warp and then read with a double-bit error, is about 587
-cycles, close to the 600-cycle limit, so the hit path must stay near 45
-cycles. After two refetches that still fail, the quad's data is lost.
+whose line was resident finishes in about 48 + 270 + 7 cycles, where 3 of the
+48 are the BC7 and BC6H decoder stages that every format passes. The worst
+case, a line filled for the warp and then read with a double-bit error, is
+about 590 cycles, close to the 600-cycle limit, so the hit path must stay near
+48 cycles. After two refetches that still fail, the quad's data is lost.
 
 Every FIFO entry's line slots and quad tag also live in a side array of two
 SECDED copies. When a payload word is lost, the side array still releases the
