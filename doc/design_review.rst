@@ -402,3 +402,59 @@ clear point and a release meeting an update of the same slot with good parity,
 a state flip under a READY in the register, bus-error and translation-fault
 closes with the order of their LINE_BUS records, and a reset with 128 fills and
 a refetch outstanding, and found no fault there.
+
+Review of BC6H and BC7
+======================
+
+The plan for the BC6H and BC7 formats was worked through by an engineer who
+had no part in it, with the requirements, the whole plan and the interface and
+microarchitecture documents, on ordinary traffic, limits and budgets.
+
+.. list-table:: Faults found in the BC6H and BC7 plan
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-30
+     - The plan said neither format yields an infinity, but a BC6H_SF16 block
+       with 16-bit endpoints decodes -32768 to ``0xFC00`` (negative infinity),
+       as the Direct3D decoder does, for endpoints 0x8000 and 0x8000, or
+       -32768 and -32767 with a weight below 32. A decoder built to the
+       plan's text drops the infinity and reads exponent 31 as 65536, so a tap
+       of weight 1/4 adds -16384 and the pixel is finite and wrong.
+     - medium
+     - The specification states the one negative infinity and that the texel
+       takes the RGBA16F infinity path and the filter's flags.
+     - unit:bptc:bc6h_negative_infinity,
+       top:test_bptc:test_negative_infinity_bilinear
+   * - DR-31
+     - Every decode stage adds a cycle to every hit. BC6H built naively needs
+       five or six stages at 3,125 ps, which would take the isolated recovery
+       from 591 to about 597 cycles against the limit of 600.
+     - medium
+     - Decode grows by at most four stages, with one fixed depth for every
+       format. It grew by three (``BPTC_STAGES``), and the isolated recovery
+       is measured for RGBA8, BC7 and BC6H warps.
+     - top:test_ecc:test_data_double_bit_fill,
+       top:test_ecc:test_data_double_bit_fill_bc7,
+       top:test_ecc:test_data_double_bit_fill_bc6h
+   * - DR-32
+     - The only served decoder named for the cross-check clamps BC6H to
+       [0, 1] and 8 bits, so a sign error, any value above 1.0 or an error of a
+       few ULP would pass it.
+     - medium
+     - BC6H is compared as raw FP16 bits against a second decoder written
+       from the specification by another verifier. The clamping decoder
+       checks BC7 only.
+     - unit:bptc:bc6h_model_against_second,
+       unit:bptc:bc6h_second_hand_blocks, unit:bptc:model_against_pillow
+
+The same review worked a BC7 bilinear quad across four blocks (banks 0, 1, 4
+and 5, no split), a wrap seam on a level of odd block width, both reserved-mode
+codings, srgb on BC6H, BC6H_UF16 at its largest value, a double-bit error on a
+BC7 line (the rewind is before decode), and stalls and credits with the deeper
+decode, and found no fault there.
