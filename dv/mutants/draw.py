@@ -182,9 +182,10 @@ def is_control(code, states):
     return bool(set(parts) & CONTROL_PARTS)
 
 
-def candidates():
+def candidates(files=None):
     control, data = [], []
-    for path in sorted((ROOT / "rtl" / "units").glob("abt_*.sv")):
+    paths = [ROOT / name for name in files] if files else (ROOT / "rtl" / "units").glob("abt_*.sv")
+    for path in sorted(paths):
         if generated(path):
             continue
         states = state_names(path)
@@ -270,9 +271,13 @@ def main():
     parser.add_argument("--seed", default="abbeyleix")
     parser.add_argument("--no-build-check", action="store_true", help="take the first operator without linting")
     parser.add_argument("--list", action="store_true", help="print the candidate counts and draw nothing")
+    parser.add_argument("--files", nargs="+", help="draw only from these files (rtl/units/abt_decode.sv, ...)")
     args = parser.parse_args()
 
-    control, data = candidates()
+    missing = [name for name in args.files or [] if not (ROOT / name).is_file()]
+    if missing:
+        parser.error(f"no such file: {' '.join(missing)}")
+    control, data = candidates(args.files)
     if args.list:
         print(f"{len(control)} control and {len(data)} data lines")
         return
