@@ -55,6 +55,10 @@ moves to the list at the end.
 | M36 | rtl/units/abt_tag.sv:406 | control | invert-rhs | `err_next[CNT_META_ERROR] = EVENT_W'(meta_sent);` | `err_next[CNT_META_ERROR] = ~(EVENT_W'(meta_sent));` | unit:cache | killed by unit:cache:refcount_errors |
 | M37 | rtl/units/abt_dsc_faults.sv:55 | control | invert-rhs | `border_fault_in = '0;` | `border_fault_in = ~('0);` | unit:dsc | killed by unit:dsc:border_faults |
 | M38 | rtl/units/abt_dsc_meta.sv:312 | control | invert-rhs | `samp_valid_q <= '0;` | `samp_valid_q <= ~('0);` | unit:dsc | killed by unit:dsc:tag_parity |
+| M39 | rtl/units/abt_decode.sv:181 | control | not-drop | `if (!record[PICKED].texel[texel].valid \|\| record[PICKED].texel[texel].border` | `if (record[PICKED].texel[texel].valid \|\| record[PICKED].texel[texel].border` | unit:filter | waiting |
+| M40 | rtl/units/abt_decode_bc6h.sv:163 | control | eq-to-ne | `if (code == '0) begin` | `if (code != '0) begin` | unit:bptc | waiting |
+| M41 | rtl/units/abt_decode_bc6h.sv:247 | data | invert-rhs | `b[0][9:0] = block[34:25];` | `b[0][9:0] = ~(block[34:25]);` | unit:bptc | waiting |
+| M42 | rtl/units/abt_decode_bc6h.sv:296 | data | invert-rhs | `b[3][0]   = block[50];` | `b[3][0]   = ~(block[50]);` | unit:bptc | waiting |
 
 ## Notes on the results
 
