@@ -55,10 +55,10 @@ moves to the list at the end.
 | M36 | rtl/units/abt_tag.sv:406 | control | invert-rhs | `err_next[CNT_META_ERROR] = EVENT_W'(meta_sent);` | `err_next[CNT_META_ERROR] = ~(EVENT_W'(meta_sent));` | unit:cache | killed by unit:cache:refcount_errors |
 | M37 | rtl/units/abt_dsc_faults.sv:55 | control | invert-rhs | `border_fault_in = '0;` | `border_fault_in = ~('0);` | unit:dsc | killed by unit:dsc:border_faults |
 | M38 | rtl/units/abt_dsc_meta.sv:312 | control | invert-rhs | `samp_valid_q <= '0;` | `samp_valid_q <= ~('0);` | unit:dsc | killed by unit:dsc:tag_parity |
-| M39 | rtl/units/abt_decode.sv:181 | control | not-drop | `if (!record[PICKED].texel[texel].valid \|\| record[PICKED].texel[texel].border` | `if (record[PICKED].texel[texel].valid \|\| record[PICKED].texel[texel].border` | unit:filter | waiting |
-| M40 | rtl/units/abt_decode_bc6h.sv:163 | control | eq-to-ne | `if (code == '0) begin` | `if (code != '0) begin` | unit:bptc | waiting |
-| M41 | rtl/units/abt_decode_bc6h.sv:247 | data | invert-rhs | `b[0][9:0] = block[34:25];` | `b[0][9:0] = ~(block[34:25]);` | unit:bptc | waiting |
-| M42 | rtl/units/abt_decode_bc6h.sv:296 | data | invert-rhs | `b[3][0]   = block[50];` | `b[3][0]   = ~(block[50]);` | unit:bptc | waiting |
+| M39 | rtl/units/abt_decode.sv:181 | control | not-drop | `if (!record[PICKED].texel[texel].valid \|\| record[PICKED].texel[texel].border` | `if (record[PICKED].texel[texel].valid \|\| record[PICKED].texel[texel].border` | unit:filter | killed by unit:filter:nearest_formats |
+| M40 | rtl/units/abt_decode_bc6h.sv:163 | control | eq-to-ne | `if (code == '0) begin` | `if (code != '0) begin` | unit:bptc | killed by unit:bptc:bc6h_every_mode |
+| M41 | rtl/units/abt_decode_bc6h.sv:247 | data | invert-rhs | `b[0][9:0] = block[34:25];` | `b[0][9:0] = ~(block[34:25]);` | unit:bptc | killed by unit:bptc:bc6h_every_mode |
+| M42 | rtl/units/abt_decode_bc6h.sv:296 | data | invert-rhs | `b[3][0]   = block[50];` | `b[3][0]   = ~(block[50]);` | unit:bptc | killed by unit:bptc:bc6h_every_mode |
 
 ## Notes on the results
 
@@ -92,3 +92,11 @@ lost refetch word. M29 and M21 are waived because each changed line feeds only
 a lint sink with no load, so both are equivalent by construction. M17, M20,
 M26 and M30 had no verdict while the filter bench failed on the unchanged tree,
 and were run again once it passed.
+
+M39 to M42 were drawn on the BC7 and BC6H decode lines by draw.py with
+`--files` naming abt_decode_bc7.sv, abt_decode_bc6h.sv, abt_decode_texel.sv
+and abt_decode.sv, `--count 4` and the seed `bptc`. That gave two control and
+two data rows, three in the BC6H decoder and one on the texel zeroing in the
+output of decode. M39 runs on the filter bench and the other three on the
+decoder bench. All four were killed on their first run, so no test was added
+for them.
