@@ -22,8 +22,7 @@ from .texture import (
     ADDR_CLAMP,
     ADDR_MIRROR,
     ADDR_WRAP,
-    BC_FORMATS,
-    RGBA8,
+    UNORM8_FORMATS,
     MIP_LINEAR,
     MIP_NEAREST,
     VIEW_2D_ARRAY,
@@ -437,6 +436,6 @@ def border_texel(samp):
 
 def accuracy_bound(fmt, srgb, channel, exact):
     """Allowed |h - f| of one result channel: one UNORM8 code, or 2 FP16 ULP of the float64 value."""
-    if (fmt == RGBA8 or fmt in BC_FORMATS) and not (srgb and channel < 3):
+    if fmt in UNORM8_FORMATS and not (srgb and channel < 3):
         return 1 / 255
     return 2 * f16_ulp(exact)

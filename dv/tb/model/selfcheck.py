@@ -4,7 +4,7 @@ import random
 import sys
 import time
 
-from . import tables
+from . import bc6h, bc7, tables
 from .fp import f16_bits_to_float, f32_to_bits, f32_to_f16_bits, fadd, fmul, round_f32
 from .sample import (
     SAMPLE,
@@ -29,6 +29,11 @@ from .texture import (
     BC3,
     BC4,
     BC5,
+    BC6H_FORMATS,
+    BC6H_SF16,
+    BC6H_UF16,
+    BC7,
+    FORMAT_NAMES,
     MIP_LINEAR,
     MIP_NEAREST,
     MIP_NONE,
@@ -43,10 +48,14 @@ from .texture import (
     VIEW_CUBE,
     Descriptor,
     Sampler,
+    bc6h_mode,
+    bc7_header,
+    convert_texel,
+    decode_bptc,
     element_address,
     level_offsets,
 )
-from .tmu import OK, Registers, SparseMemory, TmuModel
+from .tmu import DESC_ERROR, FAULT_DESC_INVALID, OK, Registers, SparseMemory, TmuModel
 
 checks = 0
 
@@ -190,7 +199,7 @@ def check_seams():
                     check(seam(face, i, j, size) == expected, f"seam face {face} ({i},{j}) size {size}")
 
 
-FORMATS = [RGBA8, RGB10A2, RG16F, RGBA16F, R32F, BC1, BC2, BC3, BC4, BC5]
+FORMATS = [RGBA8, RGB10A2, RG16F, RGBA16F, R32F, BC1, BC2, BC3, BC4, BC5, BC6H_UF16, BC6H_SF16, BC7]
 
 
 def random_texture(rng, memory, base, fmt, srgb, view, width, height, layers, levels, finite=True):
@@ -294,6 +303,9 @@ def check_accuracy(quads, seed):
                 for channel in range(4):
                     h = f16_bits_to_float(lane.fp16[channel])
                     f = lane.exact[channel]
+                    # a BC6H_SF16 texel of -Inf puts its channel outside the bound
+                    if not math.isfinite(f):
+                        continue
                     bound = allowed_error(fmt, srgb, channel, f)
                     error = abs(h - f)
                     key = (fmt, srgb and channel < 3)
@@ -383,6 +395,128 @@ def check_review_cases():
         check(lane.fp16[0] == expected, f"R32F special {words}: {lane.fp16[0]:#06x}, expected {expected:#06x}")
 
 
+def bptc_texel_beat(s, t):
+    return QuadBeat(op=SAMPLE_LOD, desc_index=0, samp_index=0, lane_mask=1, s=[s] * 4, t=[t] * 4, r=[0.0] * 4,
+                    lod=[0.0] * 4)
+
+
+def check_bptc_rules():
+    for fmt in (BC6H_UF16, BC6H_SF16, BC7):
+        check(Descriptor(fmt=fmt, width=8, height=8).is_valid(), f"format {fmt} invalid")
+    check(Descriptor(fmt=BC7, srgb=1, width=8, height=8).is_valid(), "srgb on BC7")
+    check(not Descriptor(fmt=13, width=8, height=8).is_valid(), "format 13 valid")
+    for fmt in BC6H_FORMATS:
+        check(not Descriptor(fmt=fmt, srgb=1, width=8, height=8).is_valid(), f"srgb on format {fmt} valid")
+        memory = SparseMemory()
+        memory.write(0x1000, Descriptor(fmt=fmt, srgb=1, width=8, height=8).to_bytes())
+        memory.write(0x2000, Sampler().to_bytes())
+        prediction = TmuModel(memory, Registers(0x1000, 1, 0x2000, 1)).predict(bptc_texel_beat(0.5, 0.5))
+        record = prediction.record
+        check(prediction.status == DESC_ERROR and record.type == FAULT_DESC_INVALID and record.address == 0x1000,
+              f"srgb on format {fmt}: status {prediction.status}, record {record}")
+    # BC6H and BC7 tile like BC3
+    for fmt in (BC6H_UF16, BC6H_SF16, BC7):
+        desc = Descriptor(base=0x80000, fmt=fmt, width=37, height=21, layers=2, view=VIEW_2D_ARRAY, levels=3)
+        same = Descriptor(base=0x80000, fmt=BC3, width=37, height=21, layers=2, view=VIEW_2D_ARRAY, levels=3)
+        check(level_offsets(desc) == level_offsets(same), f"format {fmt} level offsets")
+        for layer, level, x, y in ((0, 0, 0, 0), (1, 0, 36, 20), (0, 1, 17, 9), (1, 2, 8, 4), (0, 0, 21, 6)):
+            check(element_address(desc, layer, level, x, y) == element_address(same, layer, level, x, y),
+                  f"format {fmt} address of {layer} {level} {x} {y}")
+
+
+def check_bptc_texels():
+    from tmu_env import bc6h_blocks, bc7_blocks
+
+    rng = random.Random(13)
+    blocks = [block for _, block in bc7_blocks.directed(rng)] + [bc7_blocks.random_block(rng) for _ in range(200)]
+    for block in blocks:
+        raw = int.from_bytes(block, "little")
+        codes = bc7.decode_block(block)
+        for n in range(16):
+            x, y = n & 3, n >> 2
+            check(tuple(codes[n]) == bc7.decode_texel(block, n), "BC7 block and texel decode differ")
+            check(convert_texel(BC7, 0, raw, x, y) == tuple(float(c) for c in codes[n]), "BC7 codes")
+            check(convert_texel(BC7, 0, raw, x, y, exact=True) == tuple(c / 255 for c in codes[n]), "BC7 quotients")
+            srgb = tuple(tables.SRGB[c] for c in codes[n][:3]) + (float(codes[n][3]),)
+            check(convert_texel(BC7, 1, raw, x, y) == srgb, "BC7 sRGB")
+    for mode in range(8):
+        subsets = (3, 2, 3, 2, 1, 1, 1, 2)[mode]
+        shapes = range(16 if mode == 0 else 64) if subsets > 1 else [0]
+        for partition in shapes:
+            header = bc7_header(int.from_bytes(bc7_blocks.build(mode, partition=partition, rng=rng), "little"))
+            check((header.mode, header.partition, header.subsets) == (mode, partition, subsets), f"BC7 header {header}")
+    for rotation in range(4):
+        for selection in range(2):
+            block = bc7_blocks.build(4, rotation=rotation, index_selection=selection, rng=rng)
+            header = bc7_header(int.from_bytes(block, "little"))
+            check((header.rotation, header.index_selection) == (rotation, selection), f"BC7 mode 4 header {header}")
+    reserved = bc7_blocks.reserved_block(rng)
+    check(bc7_header(int.from_bytes(reserved, "little")).mode is None, "BC7 reserved header")
+    check(all(tuple(texel) == (0, 0, 0, 0) for texel in bc7.decode_block(reserved)), "BC7 reserved texels")
+
+    for fmt in BC6H_FORMATS:
+        signed = fmt == BC6H_SF16
+        blocks = [block for _, block in bc6h_blocks.directed(rng, signed)]
+        blocks += [bc6h_blocks.random_block(rng, signed) for _ in range(200)]
+        for block in blocks:
+            raw = int.from_bytes(block, "little")
+            bits = bc6h.decode_block(block, signed)
+            for n in range(16):
+                value = convert_texel(fmt, 0, raw, n & 3, n >> 2)
+                check(value == tuple(f16_bits_to_float(b) for b in bits[n]) + (1.0,), f"BC6H format {fmt} values")
+                check(value == convert_texel(fmt, 0, raw, n & 3, n >> 2, exact=True), "BC6H float64 values")
+                check(all(b & 0x7C00 != 0x7C00 or b == 0xFC00 for b in bits[n]), f"BC6H NaN or +Inf {bits[n]}")
+                check(signed or all(b < 0x7C00 for b in bits[n]), f"BC6H_UF16 negative or infinite {bits[n]}")
+        for mode in range(1, 15):
+            block = bc6h_blocks.build(mode, rng=rng)
+            check(bc6h_mode(int.from_bytes(block, "little")) == mode, f"BC6H mode {mode}")
+        for code in (0b10011, 0b10111, 0b11011, 0b11111):
+            block = bc6h_blocks.reserved_block(rng, code)
+            check(bc6h_mode(int.from_bytes(block, "little")) is None, f"BC6H reserved {code:#x}")
+            texels = [convert_texel(fmt, 0, int.from_bytes(block, "little"), n & 3, n >> 2) for n in range(16)]
+            check(all(texel == (0.0, 0.0, 0.0, 1.0) for texel in texels), f"BC6H reserved {code:#x} texels")
+
+
+def check_negative_infinity():
+    """Both -Inf blocks through the filter: -Inf at full weights, NaN with a zero weight on an infinite texel."""
+    from tmu_env import bc6h_blocks
+
+    cases = bc6h_blocks.neg_inf_blocks()
+    check(len(cases) == 2, f"{len(cases)} -Inf blocks")
+    samp = Sampler(mag_linear=1, min_linear=1)
+    for label, block in cases:
+        raw = int.from_bytes(block, "little")
+        bits = bc6h.decode_block(block, True)
+        infinite = [[bits[n][c] == 0xFC00 for n in range(16)] for c in range(3)]
+        check(any(any(channel) for channel in infinite), f"{label}: no -Inf texel")
+        check(all(b != 0xFC00 for texel in bc6h.decode_block(block, False) for b in texel), f"{label}: -Inf unsigned")
+        model = single_texture_model(Descriptor(fmt=BC6H_SF16, width=4, height=4), samp, {(0, 0, 0): raw})
+        # every 2x2 footprint with alpha = beta = 128 weighs its four texels
+        for i in range(3):
+            for j in range(3):
+                lane = model.predict(bptc_texel_beat((i + 1) / 4, (j + 1) / 4)).lanes[0]
+                for c in range(3):
+                    taps = [infinite[c][4 * (j + dj) + i + di] for dj in (0, 1) for di in (0, 1)]
+                    if any(taps):
+                        check(lane.fp16[c] == 0xFC00, f"{label} footprint {i},{j} channel {c}: {lane.fp16[c]:#06x}")
+                check(lane.fp16[3] == 0x3C00, f"{label}: alpha {lane.fp16[3]:#06x}")
+        # at a texel centre three taps weigh zero, and a zero weight on -Inf gives NaN
+        for n in range(16):
+            i, j = n & 3, n >> 2
+            lane = model.predict(bptc_texel_beat((i + 0.5) / 4, (j + 0.5) / 4)).lanes[0]
+            for c in range(3):
+                taps = [infinite[c][4 * ((j + dj) % 4) + (i + di) % 4] for dj in (0, 1) for di in (0, 1)]
+                expected = 0x7E00 if any(taps[1:]) else 0xFC00 if taps[0] else None
+                if expected is not None:
+                    check(lane.fp16[c] == expected, f"{label} texel {n} channel {c}: {lane.fp16[c]:#06x}")
+
+
+def check_bptc():
+    check_bptc_rules()
+    check_bptc_texels()
+    check_negative_infinity()
+
+
 def check_encoding():
     rng = random.Random(7)
     for _ in range(200):
@@ -411,12 +545,13 @@ def main(argv):
     check_encoding()
     check_prediction()
     check_review_cases()
+    check_bptc()
     counts, worst = check_accuracy(quads, seed=11)
     missing = set(range(1, 17)) - counts
     # a short run need not reach every probe count
     check(not missing or quads < 1000, f"probe counts never reached: {sorted(missing)}")
     for (fmt, srgb_channel), ratio in sorted(worst.items()):
-        name = ["RGBA8", "RGB10A2", "RG16F", "RGBA16F", "R32F", "BC1", "BC2", "BC3", "BC4", "BC5"][fmt]
+        name = FORMAT_NAMES[fmt]
         print(f"accuracy {name}{' sRGB colour' if srgb_channel else ''}: worst error {ratio:.3f} of the bound")
     print(f"model self-check passed: {checks} checks, {quads} random quads, {time.time() - start:.1f} s")
     return 0

@@ -1,8 +1,9 @@
 """Descriptors, samplers, the texture memory layout and texel formats."""
 import math
 from dataclasses import dataclass
+from functools import lru_cache
 
-from . import tables
+from . import bc6h, bc7, tables
 from .fp import bits_to_f32, f16_bits_to_float, ftz
 
 # Formats
@@ -16,9 +17,21 @@ BC2 = 6
 BC3 = 7
 BC4 = 8
 BC5 = 9
-FORMAT_NAMES = ["RGBA8", "RGB10A2", "RG16F", "RGBA16F", "R32F", "BC1", "BC2", "BC3", "BC4", "BC5"]
-BC_FORMATS = (BC1, BC2, BC3, BC4, BC5)
-SRGB_FORMATS = (RGBA8, BC1, BC2, BC3)
+BC6H_UF16 = 10
+BC6H_SF16 = 11
+BC7 = 12
+FORMAT_NAMES = [
+    "RGBA8", "RGB10A2", "RG16F", "RGBA16F", "R32F", "BC1", "BC2", "BC3", "BC4", "BC5", "BC6H_UF16", "BC6H_SF16", "BC7",
+]
+LAST_FORMAT = BC7
+BC_FORMATS = (BC1, BC2, BC3, BC4, BC5, BC6H_UF16, BC6H_SF16, BC7)
+BC6H_FORMATS = (BC6H_UF16, BC6H_SF16)
+BPTC_FORMATS = (BC6H_UF16, BC6H_SF16, BC7)
+# Blocks of 16 bytes, tiled as 4x2 blocks to a line
+WIDE_BLOCK_FORMATS = (BC2, BC3, BC5, BC6H_UF16, BC6H_SF16, BC7)
+# Formats whose channels enter the filter as 8-bit UNORM codes
+UNORM8_FORMATS = (RGBA8, BC1, BC2, BC3, BC4, BC5, BC7)
+SRGB_FORMATS = (RGBA8, BC1, BC2, BC3, BC7)
 
 # Views
 VIEW_2D = 0
@@ -88,7 +101,7 @@ class Descriptor:
     def is_valid(self):
         if not self.valid or self.reserved:
             return False
-        if self.fmt > BC5:
+        if self.fmt > LAST_FORMAT:
             return False
         if self.srgb and self.fmt not in SRGB_FORMATS:
             return False
@@ -180,7 +193,7 @@ def tile_shape(fmt):
         return 4, 4
     if fmt in (BC1, BC4):
         return 4, 4
-    if fmt in (BC2, BC3, BC5):
+    if fmt in WIDE_BLOCK_FORMATS:
         return 4, 2
     return 8, 4
 
@@ -188,7 +201,7 @@ def tile_shape(fmt):
 def element_bytes(fmt):
     if fmt == RGBA16F or fmt in (BC1, BC4):
         return 8
-    if fmt in (BC2, BC3, BC5):
+    if fmt in WIDE_BLOCK_FORMATS:
         return 16
     return 4
 
@@ -272,8 +285,55 @@ def _alpha_texel(block, n):
     return 0 if index == 6 else 255
 
 
+@lru_cache(maxsize=1 << 16)
+def decode_bptc(fmt, block, n):
+    """Texel n of a BC6H or BC7 block: four 8-bit codes for BC7, three FP16 bit patterns for BC6H."""
+    data = block.to_bytes(16, "little")
+    if fmt == BC7:
+        return tuple(bc7.decode_texel(data, n))
+    return tuple(bc6h.decode_texel(data, n, fmt == BC6H_SF16))
+
+
+# Subset count and partition bits of the BC7 modes
+BC7_SUBSETS = (3, 2, 3, 2, 1, 1, 1, 2)
+BC7_PARTITION_BITS = (4, 6, 6, 6, 0, 0, 0, 6)
+# Mode field value of each BC6H mode 1 to 14; 19, 23, 27 and 31 are reserved
+BC6H_MODE_FIELDS = (0, 1, 2, 6, 10, 14, 18, 22, 26, 30, 3, 7, 11, 15)
+
+
+@dataclass(frozen=True)
+class Bc7Header:
+    mode: int = None
+    partition: int = 0
+    rotation: int = 0
+    index_selection: int = 0
+
+    @property
+    def subsets(self):
+        return None if self.mode is None else BC7_SUBSETS[self.mode]
+
+
+def bc7_header(block):
+    """Mode, partition, rotation and index selection of a BC7 block; mode None when reserved."""
+    if block & 0xFF == 0:
+        return Bc7Header()
+    mode = ((block & 0xFF) & -(block & 0xFF)).bit_length() - 1
+    fields = block >> (mode + 1)
+    if mode in (4, 5):
+        return Bc7Header(mode, rotation=fields & 3, index_selection=(fields >> 2) & 1 if mode == 4 else 0)
+    return Bc7Header(mode, partition=fields & ((1 << BC7_PARTITION_BITS[mode]) - 1))
+
+
+def bc6h_mode(block):
+    """BC6H mode 1 to 14 of a block, or None for a reserved mode."""
+    code = block & 3 if block & 3 < 2 else block & 0x1F
+    return BC6H_MODE_FIELDS.index(code) + 1 if code in BC6H_MODE_FIELDS else None
+
+
 def decode_bc(fmt, block, n):
     """8-bit RGBA of texel n of a BC block, with absent channels as None."""
+    if fmt == BC7:
+        return decode_bptc(fmt, block, n)
     if fmt == BC1:
         return _bc1_texel(block, n, False)
     if fmt == BC2:
@@ -292,7 +352,7 @@ R32F_LIMIT = 2.0**16
 
 def channel_denominators(fmt, srgb):
     """D of the R, G, B and A channels: UNORM channels enter as codes and are divided at the end."""
-    if fmt == RGBA8 or fmt in BC_FORMATS:
+    if fmt in UNORM8_FORMATS:
         return (1, 1, 1, 255) if srgb else (255, 255, 255, 255)
     if fmt == RGB10A2:
         return (1023, 1023, 1023, 3)
@@ -320,6 +380,10 @@ def convert_texel(fmt, srgb, raw, x, y, exact=False):
     and float values. With exact set they are the values of the float64 path instead:
     UNORM quotients, the sRGB function, and R32F values without the infinity limit.
     """
+    if fmt in BC6H_FORMATS:
+        # FP16 values are exact, so both paths take them as they are
+        rgb = decode_bptc(fmt, raw, 4 * (y & 3) + (x & 3))
+        return tuple(f16_bits_to_float(bits) for bits in rgb) + (1.0,)
     if fmt in BC_FORMATS:
         codes = decode_bc(fmt, raw, 4 * (y & 3) + (x & 3))
         return _fill(unorm8_channels(codes, srgb, exact), (0.0, 0.0, 0.0, 1.0) if exact else (0.0, 0.0, 0.0, 255.0))

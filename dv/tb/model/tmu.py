@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 from .fp import clean_input, to_bits
 from .sample import LaneSampler, Texel, border_texel, quad_geometry
-from .texture import Descriptor, Sampler, convert_texel, element_address
+from .texture import BPTC_FORMATS, Descriptor, Sampler, convert_texel, element_address
 
 # Status codes
 OK = 0
@@ -99,6 +99,8 @@ class Prediction:
     samp: Sampler = None
     # (probe, coarse, lane, tap, ...) -> (line VA, byte offset in the line, bytes) of every texel read
     texels: dict = field(default_factory=dict)
+    # (probe, coarse, lane, tap, ...) -> (block, texel index) of every BC6H or BC7 texel read
+    blocks: dict = field(default_factory=dict)
 
 
 def _beat_field(beat, name, default=0):
@@ -165,6 +167,7 @@ class TmuModel:
 
         touched = {}
         texels = {}
+        blocks = {}
 
         def fetch(layer, level, x, y, key):
             va, size = element_address(desc, layer, level, x, y)
@@ -174,6 +177,8 @@ class TmuModel:
             if pa is None:
                 return Texel((0.0,) * 4, (0.0,) * 4)
             raw = int.from_bytes(self.memory.read(pa, size), "little")
+            if desc.fmt in BPTC_FORMATS:
+                blocks[key] = (raw, 4 * (y & 3) + (x & 3))
             value = convert_texel(desc.fmt, desc.srgb, raw, x, y)
             exact = convert_texel(desc.fmt, desc.srgb, raw, x, y, exact=True)
             return Texel(value, exact)
@@ -205,7 +210,7 @@ class TmuModel:
             prediction = error(FAULT_LINE_BUS, failed[0], BUS_ERROR, tuple(failed))
             prediction.lines = lines
             return prediction
-        return Prediction(OK, data, None, lanes, lines, desc, samp, texels)
+        return Prediction(OK, data, None, lanes, lines, desc, samp, texels, blocks)
 
 
 # Counter expectations

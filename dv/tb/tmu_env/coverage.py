@@ -6,7 +6,18 @@ from pathlib import Path
 from pyuvm import uvm_component, uvm_subscriber
 
 from model.sample import SAMPLE_LOD
-from model.texture import FORMAT_NAMES, MIP_LINEAR, VIEW_CUBE
+from model.texture import (
+    BC6H_SF16,
+    BC7,
+    BC7_SUBSETS,
+    BPTC_FORMATS,
+    FORMAT_NAMES,
+    MIP_LINEAR,
+    VIEW_CUBE,
+    bc6h_mode,
+    bc7_header,
+    decode_bptc,
+)
 
 from .registers import (
     REG_ERR_COUNT,
@@ -59,6 +70,19 @@ LINE_ID_LIMIT = 0x80
 RESP_SLVERR = 2
 RESP_DECERR = 3
 RESULT_FILE = "cover_points.json"
+BC6H_NEG_INF = 0xFC00
+
+
+def bptc_points():
+    points = [f"bc7/mode{mode}/subsets{BC7_SUBSETS[mode]}" for mode in range(8)] + ["bc7/reserved"]
+    points += [f"bc7/subsets{subsets}/partition{shape}" for subsets in (2, 3) for shape in range(64)]
+    points += [f"bc7/mode4/rotation{rotation}" for rotation in range(4)]
+    points += [f"bc7/mode4/index_selection{selection}" for selection in range(2)]
+    points += [f"bc7/mode5/rotation{rotation}" for rotation in range(4)]
+    for name in ("uf16", "sf16"):
+        points += [f"bc6h/{name}/mode{mode}" for mode in range(1, 15)] + [f"bc6h/{name}/reserved"]
+    points += ["bc6h/neg_inf/whole_block", "bc6h/neg_inf/part_of_block"]
+    return points
 
 
 def cover_points():
@@ -68,6 +92,7 @@ def cover_points():
         for filt in FILTERS:
             points += [f"sample/{fmt}/{filt}/{mode}/{view}" for mode in ADDRESS_MODES for view in VIEWS[:2]]
             points.append(f"sample/{fmt}/{filt}/seams/cube")
+    points += bptc_points()
     points += [f"aniso/N{count}" for count in range(1, 17)]
     points += [f"status/{name}" for name in STATUS_NAMES]
     points += ["park/parked", "park/parked_in_traffic"]
@@ -108,6 +133,49 @@ def event_hook(name):
 
 def flush(path=RESULT_FILE):
     Path(path).write_text(json.dumps({name: TOTALS[name] for name in POINTS}, indent=0) + "\n")
+
+
+def bc7_block_points(block):
+    header = bc7_header(block)
+    if header.mode is None:
+        return ["bc7/reserved"]
+    points = [f"bc7/mode{header.mode}/subsets{header.subsets}"]
+    if header.subsets > 1:
+        points.append(f"bc7/subsets{header.subsets}/partition{header.partition}")
+    if header.mode in (4, 5):
+        points.append(f"bc7/mode{header.mode}/rotation{header.rotation}")
+    if header.mode == 4:
+        points.append(f"bc7/mode4/index_selection{header.index_selection}")
+    return points
+
+
+def bc6h_block_points(fmt, block):
+    mode = bc6h_mode(block)
+    name = "sf16" if fmt == BC6H_SF16 else "uf16"
+    return [f"bc6h/{name}/reserved" if mode is None else f"bc6h/{name}/mode{mode}"]
+
+
+def neg_inf_point(fmt, block, n):
+    """The -Inf point of a texel that decoded to -Inf, by whether its channel is -Inf over the whole block."""
+    texel = decode_bptc(fmt, block, n)
+    for channel in range(3):
+        if texel[channel] == BC6H_NEG_INF:
+            every = all(decode_bptc(fmt, block, other)[channel] == BC6H_NEG_INF for other in range(16))
+            return "bc6h/neg_inf/whole_block" if every else "bc6h/neg_inf/part_of_block"
+    return None
+
+
+def bptc_hits(fmt, texels):
+    """Points of the BC6H and BC7 texels a checked result read, each block counted once."""
+    blocks = {}
+    for block, n in texels:
+        blocks.setdefault(block, set()).add(n)
+    for block, indices in blocks.items():
+        points = bc7_block_points(block) if fmt == BC7 else bc6h_block_points(fmt, block)
+        if fmt == BC6H_SF16:
+            points += {point for point in (neg_inf_point(fmt, block, n) for n in indices) if point}
+        for point in points:
+            hit(point)
 
 
 def filter_mode(samp):
@@ -152,6 +220,8 @@ class CoverageCollector(uvm_component):
             # Cube faces join without address modes
             mode = "seams" if desc.view == VIEW_CUBE else ADDRESS_MODES[samp.address_u]
             hit(f"sample/{FORMAT_NAMES[desc.fmt]}/{filter_mode(samp)}/{mode}/{VIEWS[desc.view]}")
+        if desc.fmt in BPTC_FORMATS:
+            bptc_hits(desc.fmt, (expected.blocks or {}).values())
         if beat.op == SAMPLE_LOD:
             return
         for lane, prediction in enumerate(expected.lanes or []):

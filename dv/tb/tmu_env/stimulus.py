@@ -2,8 +2,18 @@
 import math
 
 from model.sample import SAMPLE, SAMPLE_BIAS, SAMPLE_GRAD, SAMPLE_LOD
-from model.texture import SRGB_FORMATS, VIEW_2D_ARRAY, VIEW_CUBE, Descriptor
+from model.texture import (
+    BC6H_SF16,
+    BC7,
+    SRGB_FORMATS,
+    VIEW_2D_ARRAY,
+    VIEW_CUBE,
+    Descriptor,
+    element_address,
+    level_offsets,
+)
 
+from . import bc6h_blocks, bc7_blocks
 from .shader import Beat
 
 ZERO_GRAD = [[0.0] * 6 for _ in range(4)]
@@ -90,3 +100,49 @@ def random_descriptor(rng, fmt, view, cube_sizes, heights):
     levels = rng.randint(1, max(width, height).bit_length())
     srgb = int(fmt in SRGB_FORMATS and rng.random() < 0.4)
     return Descriptor(fmt=fmt, srgb=srgb, view=view, width=width, height=height, layers=layers, levels=levels)
+
+
+# BC6H and BC7 textures
+
+
+def random_bptc_block(rng, fmt):
+    if fmt == BC7:
+        return bc7_blocks.random_block(rng)
+    return bc6h_blocks.random_block(rng, fmt == BC6H_SF16)
+
+
+def bptc_image(rng, desc):
+    """Every block of every layer and level of a BC6H or BC7 texture, random from the block builders."""
+    _, stride = level_offsets(desc)
+    return b"".join(random_bptc_block(rng, desc.fmt) for _ in range(stride * desc.layers // 16))
+
+
+def fill_bptc(env, desc, rng):
+    """Writes random builder blocks over a placed texture."""
+    env.layout.write_va(desc.base, bptc_image(rng, desc))
+
+
+def write_block(env, desc, block, bx, by, layer=0, level=0):
+    va, _ = element_address(desc, layer, level, 4 * bx, 4 * by)
+    env.layout.write_va(va, block)
+
+
+def block_texel_quads(desc, bx, by, level=0):
+    """Four quads whose lanes sit on the centres of the 16 texels of one block, lane k on texel 4 * quad + k."""
+    width = max(1, desc.width >> level)
+    height = max(1, desc.height >> level)
+    quads = []
+    for row in range(4):
+        s = [(4 * bx + column + 0.5) / width for column in range(4)]
+        t = [(4 * by + row + 0.5) / height] * 4
+        quads.append(dict(op=SAMPLE_LOD, s=s, t=t, lod=[float(level)] * 4))
+    return quads
+
+
+def block_bilinear_quad(desc, bx, by, rng):
+    """A bilinear quad with every footprint inside one block, at random weights."""
+    s, t = [], []
+    for _ in range(4):
+        s.append((4 * bx + 0.5 + rng.uniform(0, 3)) / desc.width)
+        t.append((4 * by + 0.5 + rng.uniform(0, 3)) / desc.height)
+    return dict(op=SAMPLE_LOD, s=s, t=t, lod=[0.0] * 4)
