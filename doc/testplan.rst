@@ -88,11 +88,24 @@ the suite.
      - Point
      - Sampled from
    * - ``sample``
-     - format (10) by filter mode (nearest, linear, trilinear) by address
+     - format (13) by filter mode (nearest, linear, trilinear) by address
        mode of U (4) by view (2D, 2D array), and format by filter mode on a
-       cube, where address modes do not apply, 270 bins
+       cube, where address modes do not apply, 351 bins
      - checked results with status OK and a lane set, with the descriptor and
        sampler the model read for them
+   * - ``bc7``
+     - every mode (its subset count in the name), the reserved mode, every
+       partition shape of the 2-subset and of the 3-subset table (64 each),
+       every rotation of modes 4 and 5 and both index selections of mode 4
+     - the header fields of every BC7 block that the model read for a checked
+       OK result
+   * - ``bc6h``
+     - every mode 1 to 14 and the reserved modes, each for BC6H_UF16 and
+       BC6H_SF16, and a texel of -Inf from a block that is -Inf in that channel
+       over every texel (equal endpoints of -32768) or over part of it
+       (endpoints of -32768 and -32767, weights below 32)
+     - the mode field of every BC6H block that the model read for a checked
+       OK result, and the model's decoded value of every texel read
    * - ``aniso``
      - probe count N from 1 to 16
      - checked OK results of ops other than SAMPLE_LOD, per enabled lane
@@ -191,6 +204,9 @@ the last act of a test is counted.
      - ``reset``, ``park``, ``invalidate``, ``resource/fills_128``,
        ``inject`` (bus errors on fills and table fetches, walk faults,
        data-store and state errors)
+   * - ``test_bptc``
+     - ``bc7`` and ``bc6h`` (every point), ``sample`` for the BC6H and BC7
+       formats
    * - ``test_counters``, ``test_design_cases``, ``test_spec_registers``,
        ``test_spec_sampling``, ``test_idle_inputs``
      - no group of their own. They check rules of the interface
@@ -814,6 +830,10 @@ injected must read zero.
      - DATA_DBE 1, REFETCH 1, one refetch AR, 600 cycles from the acceptance
        of beat 0 to the last result
      - ``top:test_ecc:test_data_double_bit_fill``
+   * - the same on a BC7 and on a BC6H_SF16 texture of builder blocks
+     - as above, with the figure printed for each format
+     - ``top:test_ecc:test_data_double_bit_fill_bc7``,
+       ``top:test_ecc:test_data_double_bit_fill_bc6h``
    * - double-bit error while eight walks to other pages are outstanding
      - DATA_DBE 1, REFETCH 1, the refetch AR ahead of every walk answer, 600
        cycles from detection to the last result
@@ -1366,6 +1386,37 @@ document, the index names that section.
      - Single-bit errors in two words of one FIFO entry raise DATA_SBE by two
        per read
      - Control port and registers, Errors
+   * - ``top:test_bptc:test_bc7_directed_blocks``
+     - Every directed BC7 block of the builder, each texel nearest and the
+       block bilinear, with and without sRGB, and every ``bc7`` point
+     - BC7 and BC6H, Texel conversion
+   * - ``top:test_bptc:test_bc6h_uf16_directed_blocks``
+     - Every directed BC6H block of the builder as BC6H_UF16, and every
+       ``bc6h/uf16`` point
+     - BC7 and BC6H, Texel conversion
+   * - ``top:test_bptc:test_bc6h_sf16_directed_blocks``
+     - The same as BC6H_SF16
+     - BC7 and BC6H, Texel conversion
+   * - ``top:test_bptc:test_bptc_views_and_filters``
+     - Random blocks of BC7, BC7 sRGB and both BC6H formats in 2D, 2D array and
+       cube views, nearest, bilinear, trilinear and 16x anisotropic
+     - BC7 and BC6H, Filtering, Cube seams and corners
+   * - ``top:test_bptc:test_bptc_border_and_mirror``
+     - The same variants under CLAMP_TO_BORDER and MIRROR, footprints far
+       outside the texture
+     - BC7 and BC6H, Texel coordinates
+   * - ``top:test_bptc:test_reserved_blocks``
+     - Reserved BC7 and BC6H blocks among valid ones return OK with zero
+       colour, no error counter moves and no record is written
+     - BC7 and BC6H, Errors
+   * - ``top:test_bptc:test_negative_infinity_bilinear``
+     - Both -Inf blocks of BC6H_SF16 in bilinear and nearest samples give -Inf
+       and, with a zero weight on an infinite texel, NaN
+     - BC7 and BC6H, Filtering
+   * - ``top:test_bptc:test_bptc_descriptor_errors``
+     - srgb on either BC6H format and format codes 13 to 15 give DESC_ERROR
+       with FAULT_DESC_INVALID records, srgb on BC7 is valid
+     - Descriptor, Errors
    * - ``top:test_cover:test_format_filter_mode_sweep``
      - Every format by filter, U address mode and view, each result against the
        model
@@ -1425,6 +1476,14 @@ document, the index names that section.
      - A double-bit error in a new line as it lands, isolated warp within 600
        cycles (ECC recovery)
      - Performance targets, DR-8, DR-18, DR-26
+   * - ``top:test_ecc:test_data_double_bit_fill_bc7``
+     - The same isolated warp on a BC7 texture, within 600 cycles (ECC
+       recovery)
+     - Performance targets
+   * - ``top:test_ecc:test_data_double_bit_fill_bc6h``
+     - The same isolated warp on a BC6H_SF16 texture, within 600 cycles (ECC
+       recovery)
+     - Performance targets
    * - ``top:test_ecc:test_data_double_bit_busy_tlb``
      - The refetch does not wait for eight outstanding walks (ECC recovery)
      - Data store errors, DR-9
@@ -1748,6 +1807,12 @@ document, the index names that section.
    * - ``top:test_perf:test_bilinear_throughput_16_textures``
      - The same on 16 textures of 16x16, reported against the target
      - Performance targets, DR-4
+   * - ``top:test_perf:test_bilinear_throughput_bc7``
+     - The one-texture run on a 64x64 BC7 texture of builder blocks
+     - Performance targets
+   * - ``top:test_perf:test_bilinear_throughput_bc6h``
+     - The one-texture run on a 64x64 BC6H_SF16 texture of builder blocks
+     - Performance targets
    * - ``top:test_perf:test_miss_latency``
      - Cycles from beat 0 to the AR of its line fill, reported
      - microarchitecture
@@ -1840,8 +1905,8 @@ document, the index names that section.
      - Cube LOD from face coordinates does not change with scaled directions
      - Level of detail, DR-1
    * - ``top:test_review:test_accuracy_every_probe_count``
-     - Every N from 1 to 16 on every format, within the bound of the float64
-       path
+     - Every N from 1 to 16 on every format (BC7 with and without sRGB and
+       both BC6H formats among them), within the bound of the float64 path
      - Performance targets, DR-6, DR-19
    * - ``top:test_review:test_small_coarse_weight_rgba16f``
      - An RGBA16F coarse texel of weight 2^-24 gives 0x3404

@@ -1,8 +1,10 @@
 """Data-store ECC: corrected and refetched words, persistent errors and recovery time."""
+import random
+
 import cocotb
 from cocotb.triggers import Timer
 
-from model.texture import RGBA8, Descriptor, Sampler
+from model.texture import BC6H_SF16, BC7, RGBA8, Descriptor, Sampler
 from model.tmu import DATA_ERROR, FAULT_DATA, CacheCounters, Prediction, Record
 from tmu_env.env import start_env
 from tmu_env.error_counts import check_error_counters
@@ -27,7 +29,7 @@ from tmu_env.inject import (
     warp_latency,
 )
 from tmu_env.store_writes import StepDataStore
-from tmu_env.stimulus import warp
+from tmu_env.stimulus import fill_bptc, warp
 
 
 @cocotb.test()
@@ -69,11 +71,13 @@ async def test_injection_handles(dut):
     assert handle_int(row) == old, "the row was not put back"
 
 
-async def ecc_env(dut, seed, **options):
-    desc = Descriptor(fmt=RGBA8, width=64, height=64)
+async def ecc_env(dut, seed, fmt=RGBA8, **options):
+    desc = Descriptor(fmt=fmt, width=64, height=64)
     settings = dict(TIMING)
     settings.update(options)
     env = await start_env(dut, [desc], [Sampler()], seed=seed, **settings)
+    if fmt != RGBA8:
+        fill_bptc(env, desc, random.Random(seed))
     return env, desc
 
 
@@ -149,10 +153,9 @@ async def test_data_double_bit_resident(dut):
     assert latency <= RECOVERY_LIMIT, f"warp took {latency} cycles after a double-bit error"
 
 
-@cocotb.test()
-async def test_data_double_bit_fill(dut):
-    """A double-bit error injected as the line lands, read by the warp that missed on it."""
-    env, desc = await ecc_env(dut, 203)
+async def double_bit_fill(dut, seed, fmt, metric):
+    """An isolated warp whose own new line takes a double-bit error as it lands, timed from beat 0."""
+    env, desc = await ecc_env(dut, seed, fmt)
     store = StepDataStore(dut)
     # a warm-up warp on another line brings in the tables and the page
     await run_warp(env, line_warp(1, desc, 1, 17))
@@ -165,14 +168,32 @@ async def test_data_double_bit_fill(dut):
     slots = await injector
     env.check()
     latency = warp_latency(beats)
-    dut._log.info(f"METRIC dbe_fill_warp_latency={latency} (slot {slots}, limit {RECOVERY_LIMIT})")
+    dut._log.info(f"METRIC {metric}={latency} (slot {slots}, limit {RECOVERY_LIMIT})")
     dut._log.info(timeline(env, beats, line))
-    print(f"METRIC dbe_fill_warp_latency={latency}")
+    print(f"METRIC {metric}={latency}")
     # DATA_DBE of 0 means the line was read before the injection reached the RAM model
     await check_error_counters(env, {CNT_DATA_DBE: 1, CNT_REFETCH: 1}, "double-bit error on the warp's own fill:")
     refetches = await check_refetch(env, line, ars, walks)
     assert len(refetches) == 1, f"refetch ARs {refetches}"
     assert latency <= RECOVERY_LIMIT, f"warp took {latency} cycles after a double-bit error on its own fill"
+
+
+@cocotb.test()
+async def test_data_double_bit_fill(dut):
+    """A double-bit error injected as the line lands, read by the warp that missed on it."""
+    await double_bit_fill(dut, 203, RGBA8, "dbe_fill_warp_latency")
+
+
+@cocotb.test()
+async def test_data_double_bit_fill_bc7(dut):
+    """The isolated warp with a double-bit error on its own fill, on a BC7 texture."""
+    await double_bit_fill(dut, 206, BC7, "dbe_fill_warp_latency_bc7")
+
+
+@cocotb.test()
+async def test_data_double_bit_fill_bc6h(dut):
+    """The isolated warp with a double-bit error on its own fill, on a BC6H_SF16 texture."""
+    await double_bit_fill(dut, 207, BC6H_SF16, "dbe_fill_warp_latency_bc6h")
 
 
 @cocotb.test()

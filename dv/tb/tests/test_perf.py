@@ -6,10 +6,10 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from model.sample import SAMPLE
-from model.texture import MIP_LINEAR, MIP_NONE, RGBA8, Descriptor, Sampler, level_offsets
+from model.texture import BC6H_SF16, BC7, MIP_LINEAR, MIP_NONE, RGBA8, Descriptor, Sampler, level_offsets
 from tmu_env.env import REG_PERF_CYCLES, REG_PERF_MISSES, REG_PERF_QUADS, REG_PERF_RBEATS, start_env
 from tmu_env.mmu import PAGE_64K
-from tmu_env.stimulus import quad_at, warp
+from tmu_env.stimulus import fill_bptc, quad_at, warp
 
 PERF = dict(latency=256, jitter=0, interleave=False, arready_chance=1.0, walk_latency=32, walk_jitter=0,
             mmu_ready_chance=1.0, pause_chance=0.0, buffer_depth=64, credit_chance=1.0, watchdog_cycles=6000)
@@ -35,11 +35,17 @@ def bilinear_quad(rng, desc, size):
     return dict(op=SAMPLE, desc=desc, s=s, t=t)
 
 
-async def bilinear_run(dut, textures, size, seed, same_coordinates):
+async def bilinear_run(dut, textures, size, seed, same_coordinates, fmt=RGBA8):
     rng = random.Random(seed)
-    descs = [Descriptor(fmt=RGBA8, width=size, height=size) for _ in range(textures)]
+    descs = [Descriptor(fmt=fmt, width=size, height=size) for _ in range(textures)]
     samp = Sampler(mag_linear=1, min_linear=1, mip_mode=MIP_NONE)
     env = await start_env(dut, descs, [samp], seed=seed, page=PAGE_64K, **PERF)
+    if fmt != RGBA8:
+        # Builder blocks spread over the modes, which random bytes would not. They take a generator
+        # of their own, so the quads are those of the RGBA8 run.
+        blocks = random.Random(seed + 1)
+        for desc in descs:
+            fill_bptc(env, desc, blocks)
     for number in range(WARPS):
         quads = []
         for _ in range(8):
@@ -73,6 +79,23 @@ async def test_bilinear_throughput_16_textures(dut):
     )
     print(f"METRIC quads_per_clock_16_textures={rate:.3f}")
     assert rate >= BILINEAR_THRESHOLD, f"{rate:.3f} quads per clock with 16 textures, the target is {BILINEAR_THRESHOLD}"
+
+
+async def bptc_throughput(dut, fmt, name):
+    rate, cycles = await bilinear_run(dut, 1, 64, 61, False, fmt)
+    dut._log.info(f"METRIC quads_per_clock_{name}={rate:.3f} (one 64x64 texture, {8 * WARPS} quads in {cycles} cycles)")
+    print(f"METRIC quads_per_clock_{name}={rate:.3f}")
+    assert rate >= BILINEAR_THRESHOLD, f"{rate:.3f} quads per clock on {name}, the target is {BILINEAR_THRESHOLD}"
+
+
+@cocotb.test()
+async def test_bilinear_throughput_bc7(dut):
+    await bptc_throughput(dut, BC7, "bc7")
+
+
+@cocotb.test()
+async def test_bilinear_throughput_bc6h(dut):
+    await bptc_throughput(dut, BC6H_SF16, "bc6h_sf16")
 
 
 @cocotb.test()
