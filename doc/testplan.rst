@@ -1405,6 +1405,10 @@ document, the index names that section.
      - The same variants under CLAMP_TO_BORDER and MIRROR, footprints far
        outside the texture
      - BC7 and BC6H, Texel coordinates
+   * - ``top:test_bptc:test_bptc_random_traffic``
+     - Random quads of every op and view on the three formats, with pauses,
+       result back-pressure, memory latency and scattered pages
+     - BC7 and BC6H, Ordering and shared resources
    * - ``top:test_bptc:test_reserved_blocks``
      - Reserved BC7 and BC6H blocks among valid ones return OK with zero
        colour, no error counter moves and no record is written

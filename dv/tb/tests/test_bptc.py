@@ -13,6 +13,7 @@ from model.texture import (
     BC6H_SF16,
     BC6H_UF16,
     BC7,
+    BPTC_FORMATS,
     MIP_LINEAR,
     MIP_NEAREST,
     MIP_NONE,
@@ -24,6 +25,7 @@ from model.texture import (
 )
 from model.tmu import DESC_ERROR, FAULT_DESC_INVALID, OK
 from test_cube import direction_quad
+from test_random import random_run
 from tmu_env import bc6h_blocks, bc7_blocks, coverage
 from tmu_env.env import CNT_DESC_ERROR, start_env
 from tmu_env.error_counts import check_error_counters
@@ -194,14 +196,21 @@ async def view_run(dut, seed, views, filters, modes, count, span=(-0.2, 1.2)):
 @cocotb.test()
 async def test_bptc_views_and_filters(dut):
     """2D, 2D array and cube views of every BC6H and BC7 variant under nearest, bilinear, trilinear and 16x anisotropic filtering."""
-    _, counts = await view_run(dut, 704, (VIEW_2D, VIEW_2D_ARRAY, VIEW_CUBE), FILTERS, (ADDR_WRAP, ADDR_CLAMP), 3)
+    _, counts = await view_run(dut, 704, (VIEW_2D, VIEW_2D_ARRAY, VIEW_CUBE), FILTERS, (ADDR_WRAP, ADDR_CLAMP), 6)
     assert max(counts) >= 8, f"anisotropic quads reached at most {max(counts)} probes"
 
 
 @cocotb.test()
 async def test_bptc_border_and_mirror(dut):
     """Border and mirror address modes on every BC6H and BC7 variant, with footprints far outside the texture."""
-    await view_run(dut, 705, (VIEW_2D, VIEW_2D_ARRAY), FILTERS, (ADDR_BORDER, ADDR_MIRROR), 4, span=(-1.5, 2.5))
+    await view_run(dut, 705, (VIEW_2D, VIEW_2D_ARRAY), FILTERS, (ADDR_BORDER, ADDR_MIRROR), 8, span=(-1.5, 2.5))
+
+
+@cocotb.test()
+async def test_bptc_random_traffic(dut):
+    """Random BC6H and BC7 quads of every op and view under pauses, back-pressure, memory latency and scattered pages."""
+    await random_run(dut, seed=709, warps=60, formats=BPTC_FORMATS, views=(VIEW_2D, VIEW_2D_ARRAY, VIEW_CUBE),
+                     linear=True, aniso=True)
 
 
 # Reserved modes and -Inf texels
