@@ -297,7 +297,7 @@ def decode_bptc(fmt, block, n):
 # Subset count and partition bits of the BC7 modes
 BC7_SUBSETS = (3, 2, 3, 2, 1, 1, 1, 2)
 BC7_PARTITION_BITS = (4, 6, 6, 6, 0, 0, 0, 6)
-# Mode field value of each BC6H mode 1 to 14; 19, 23, 27 and 31 are reserved
+# Mode field values of the BC6H modes 1 to 14 (19, 23, 27 and 31 are reserved)
 BC6H_MODE_FIELDS = (0, 1, 2, 6, 10, 14, 18, 22, 26, 30, 3, 7, 11, 15)
 
 
@@ -314,7 +314,7 @@ class Bc7Header:
 
 
 def bc7_header(block):
-    """Mode, partition, rotation and index selection of a BC7 block; mode None when reserved."""
+    """Mode, partition, rotation and index selection of a BC7 block, with mode None when reserved."""
     if block & 0xFF == 0:
         return Bc7Header()
     mode = ((block & 0xFF) & -(block & 0xFF)).bit_length() - 1
