@@ -1358,34 +1358,6 @@ document, the index names that section.
    * - Test
      - Checks
      - Covers
-   * - ``top:test_clear_point:test_refetch_watch_ends_on_close``
-     - The refetch's own close ends the head's watch when its PENDING lands
-       with a bad state behind 128 READY updates (Clear point against fills and
-       refetches)
-     - Data store errors, DR-25
-   * - ``top:test_clear_point:test_clear_point_waits_for_fill``
-     - The clear point waits for a held fill whose slot's state parity went bad
-       (Clear point against fills and refetches)
-     - Texel cache clear point, DR-24
-   * - ``top:test_counter_limits:test_error_counter_saturates``
-     - DESC_ERROR stops at 0xFFFF_FFFF and still sets COUNTER_CHANGED (Limits
-       and refetch causes)
-     - Control port and registers
-   * - ``top:test_counter_limits:test_error_counter_saturates_in_one_step``
-     - DATA_SBE takes two events in one cycle one below the limit and stops
-     - Control port and registers
-   * - ``top:test_counter_limits:test_perf_counters_wrap``
-     - Every performance counter wraps, PERF_HITS and PERF_MISSES by four in
-       one cycle
-     - Control port and registers
-   * - ``top:test_counters:test_four_hits_in_one_sub_pass``
-     - A pass that looks up four lines raises PERF_MISSES and then PERF_HITS by
-       four, against the model
-     - Control port and registers
-   * - ``top:test_counters:test_two_corrected_words_in_one_entry``
-     - Single-bit errors in two words of one FIFO entry raise DATA_SBE by two
-       per read
-     - Control port and registers, Errors
    * - ``top:test_bptc:test_bc7_directed_blocks``
      - Every directed BC7 block of the builder, each texel nearest and the
        block bilinear, with and without sRGB, and every ``bc7`` point
@@ -1421,6 +1393,34 @@ document, the index names that section.
      - srgb on either BC6H format and format codes 13 to 15 give DESC_ERROR
        with FAULT_DESC_INVALID records, srgb on BC7 is valid
      - Descriptor, Errors
+   * - ``top:test_clear_point:test_refetch_watch_ends_on_close``
+     - The refetch's own close ends the head's watch when its PENDING lands
+       with a bad state behind 128 READY updates (Clear point against fills and
+       refetches)
+     - Data store errors, DR-25
+   * - ``top:test_clear_point:test_clear_point_waits_for_fill``
+     - The clear point waits for a held fill whose slot's state parity went bad
+       (Clear point against fills and refetches)
+     - Texel cache clear point, DR-24
+   * - ``top:test_counter_limits:test_error_counter_saturates``
+     - DESC_ERROR stops at 0xFFFF_FFFF and still sets COUNTER_CHANGED (Limits
+       and refetch causes)
+     - Control port and registers
+   * - ``top:test_counter_limits:test_error_counter_saturates_in_one_step``
+     - DATA_SBE takes two events in one cycle one below the limit and stops
+     - Control port and registers
+   * - ``top:test_counter_limits:test_perf_counters_wrap``
+     - Every performance counter wraps, PERF_HITS and PERF_MISSES by four in
+       one cycle
+     - Control port and registers
+   * - ``top:test_counters:test_four_hits_in_one_sub_pass``
+     - A pass that looks up four lines raises PERF_MISSES and then PERF_HITS by
+       four, against the model
+     - Control port and registers
+   * - ``top:test_counters:test_two_corrected_words_in_one_entry``
+     - Single-bit errors in two words of one FIFO entry raise DATA_SBE by two
+       per read
+     - Control port and registers, Errors
    * - ``top:test_cover:test_format_filter_mode_sweep``
      - Every format by filter, U address mode and view, each result against the
        model
