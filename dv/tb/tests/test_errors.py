@@ -79,7 +79,7 @@ def invalid_descriptors():
     good = dict(fmt=RGBA8, width=8, height=8, levels=4)
     cases = [
         dict(valid=0),
-        dict(fmt=10),
+        dict(fmt=13),
         dict(fmt=15),
         dict(fmt=RG16F, srgb=1),
         dict(view=3),
