@@ -97,8 +97,12 @@ LAYOUT_UTILIZATION_abt_fpfifo = 25
 LAYOUT_HALO_abt_data_bank = 4 4
 LAYOUT_UTILIZATION_abt_data_bank = 25
 # The request RAM's 12 RAMs of 256 x 256 bits have their 523 pins on one edge
-# too. With 4 um halos they take about half of the core at 40%.
+# too. With 4 um halos they took about half of the core at 40%, on a die of
+# 305 um, where the clock reached the input flops so late that hold repair
+# stopped at its cap with -316.7 ps left. At 60% the die is 250 um and the
+# hold left at the cap was -124.7 ps, the better of the two attempts.
 LAYOUT_HALO_abt_fe_reqram = 4 4
+LAYOUT_UTILIZATION_abt_fe_reqram = 60
 
 # Layout
 # Setup repair works through every failing endpoint, not the flow's default

@@ -332,7 +332,12 @@ The addressing unit's sub-pass split (`abt_addr_split`, whole, on RTL that
 has not changed since) routed clean alone on the machine in 24 minutes, 19 of
 them in detailed routing at a peak of 9.0 GB. Hold repair after clock tree
 synthesis added 5,631 buffers. The front end's request RAM (`abt_fe_reqram`)
-has not run. `syn/README.rst` keeps the run order and estimates. The decode
+is a miss after two attempts. Both stopped after clock tree synthesis, when
+hold repair reached the cap of 100% hold buffers on input bits that feed its
+write code flops and RAM write data, against the 20 ps hold budget of every
+input. The second attempt, at 60% utilization on a die of 250 um, left
+-124.7 ps after 42,181 hold buffers, with no routing. `syn/README.rst` gives
+both attempts and the run order. The decode
 texel unit meets the slow corner by 56.8 ps after routing, the next thinnest
 margin.
 
@@ -343,7 +348,7 @@ SYNTH_TOP=<unit>`.
 |---|---|
 | `abt_fpfifo` | a miss after two attempts: detailed placement failed in the first, and detailed routing outgrew the machine's memory in the second |
 | `abt_data_check` | a miss after two attempts: hold repair stopped at the 100% cap in the first, and the flow refused the 200% cap of the second |
-| `abt_fe_reqram` | ready, not yet laid out for lack of time; it needs the machine alone and may outgrow its memory in detailed routing as `abt_fpfifo` did |
+| `abt_fe_reqram` | a miss after two attempts: hold repair stopped at the 100% cap after clock tree synthesis in both, with -124.7 ps left in the second |
 | `abt_data_pass` | about 60,000 cells with no size parameter, too large for one run here |
 | `abt_cube_face` | about 80,000 cells with no size parameter; its reciprocal and FP32 units have tops of their own |
 | `abt_addr_foot` | about 46,000 cells with no size parameter |
@@ -410,8 +415,14 @@ and passed.
 
 ## Release status
 
-This is not release 1.0 yet, because one top of the layout table has not
-run `make pnr` (the request RAM, see Layout). No data corruption or hang is known. A read of every RTL file
+This is release 1.0. It has every feature of the first release (see
+Features), and no data corruption or hang is known. Every top of the layout
+table has passed `make pnr` at both corners or is listed as a miss after two
+attempts (the footprint FIFO, the data store's read and check stages and the
+front end's request RAM). The whole block met 3,125 ps at WC before
+placement on the RTL before the unreset fixes below, and every unit that those
+fixes changed meets it again on its own on the final RTL (see Synthesis). The
+known issues below stay as measured. A read of every RTL file
 for state read before it is written found three reads of RAM words that had
 never been written, none of which reached a result, and a translation request
 sent by a refetch whose request word was lost, whose answer would have gone
@@ -430,7 +441,7 @@ What was run on the final RTL:
 | Deliberate test bugs | `make mutants` | 28 killed, 2 waived as equivalent |
 | Murphi models | `make model` | six runs pass (not run again, the models and the protocol did not change) |
 | Synthesis and timing at WC before placement | `make synth`, `make synth SYNTH_HIERARCHICAL=1` | every unit positive on the final RTL; the whole block +454.7 ps, no failing endpoint, on the RTL before the unreset fixes (see Synthesis) |
-| Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | 31 tops routed with every net, no DRC violation and positive setup and hold slack at both corners, six of them on earlier RTL of this release (see Layout); `abt_fpfifo` and `abt_data_check` misses after two attempts; `abt_fe_reqram` not run |
+| Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | 31 tops routed with every net, no DRC violation and positive setup and hold slack at both corners, six of them on earlier RTL of this release (see Layout); `abt_fpfifo`, `abt_data_check` and `abt_fe_reqram` misses after two attempts |
 | Gate-level simulation | `make gatesim GATESIM_INLINE=1` | on the netlists of the RTL before the unreset fixes: the whole block's reset check from X and its bilinear test from a zero start pass; every unit's reset check passes; one of the addressing unit's six cases on gates fails, a limit of four-valued simulation (Known issues); `make gatesim GATESIM_TOP=abt_addr` ran again on the addressing unit's netlist, whose RTL the fixes left as it was |
 
 ## Known issues
@@ -441,7 +452,7 @@ so CI runs them without failing on them. No test is listed there now.
 
 - A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
 - The whole block's gate-level test starts every flop and RAM word at zero, because from X it stops on an X that synthesis hid in the descriptor cache's level sum and that four-valued simulation cannot resolve (see Gate-level simulation). The reset check starts from X. Only one whole-block test runs on gates (three warps, 24 results), and no routed netlist of the block exists.
-- Layouts exist for 31 tops (see Layout), and one top of the layout table has not run: the front end's request RAM (`abt_fe_reqram`). One tag bank meets the slow corner after routing by only 15.2 ps. The request RAM needs the machine alone and may outgrow its memory in detailed routing as the footprint FIFO did. Two tops are misses after two attempts. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036) in its first attempt, and in its second, with 4 um macro halos at 25% utilization, it placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory (stopped at 23.9 GB at half of its first pass with 3,121 violations open), and no setting was found that clearly lowers the router's memory. The data store's read and check stages (`abt_data_check`) stopped at the 100% hold-buffer cap after clock tree synthesis with -124.3 ps of hold slack left on paths from input ports, and the second attempt's 200% cap is refused by the flow's repair (STA-0576), so no timing after routing exists for either. `abt_tag` and `abt_data` are covered only by the layouts of their parts listed under Layout.
+- Layouts exist for 31 tops (see Layout). One tag bank meets the slow corner after routing by only 15.2 ps. Three tops are misses after two attempts. The front end's request RAM (`abt_fe_reqram`) stopped after clock tree synthesis in both attempts, when hold repair reached its cap of 100% hold buffers on input bits that feed its write code flops and RAM write data, with -316.7 ps and then, at 60% utilization on a smaller die, -124.7 ps of hold slack left, and no routing. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036) in its first attempt, and in its second, with 4 um macro halos at 25% utilization, it placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory (stopped at 23.9 GB at half of its first pass with 3,121 violations open), and no setting was found that clearly lowers the router's memory. The data store's read and check stages (`abt_data_check`) stopped at the 100% hold-buffer cap after clock tree synthesis with -124.3 ps of hold slack left on paths from input ports, and the second attempt's 200% cap is refused by the flow's repair (STA-0576), so no timing after routing exists for either. `abt_tag` and `abt_data` are covered only by the layouts of their parts listed under Layout.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
 - Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 7,647 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
