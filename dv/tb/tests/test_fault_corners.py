@@ -523,7 +523,7 @@ async def test_table_faults_and_fixed_descriptor(dut):
     broken = Descriptor(fmt=RGBA8, width=32, height=32)
     fixed = Descriptor(fmt=RGBA8, width=32, height=32)
     # a nonzero base keeps start_env from placing a texture for it
-    invalid = Descriptor(fmt=12, base=128)
+    invalid = Descriptor(fmt=13, base=128)
     textures = [good, invalid, good, good, broken, fixed]
     samplers = [Sampler(), Sampler(mip_mode=3)] + [Sampler()] * 6
     env, desc = await corner_env(dut, 705, textures, samplers)
