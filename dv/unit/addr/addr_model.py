@@ -11,7 +11,7 @@ MAX_ANISO = 16
 WRAP, MIRROR, CLAMP, BORDER = range(4)
 FACE = 4  # the reduction and index rule of a cube face
 VIEW_2D, VIEW_2D_ARRAY, VIEW_CUBE = range(3)
-RGBA8, RGB10A2, RG16F, RGBA16F, R32F, BC1, BC2, BC3, BC4, BC5 = range(10)
+RGBA8, RGB10A2, RG16F, RGBA16F, R32F, BC1, BC2, BC3, BC4, BC5, BC6H_UF16, BC6H_SF16, BC7 = range(13)
 STATUS_OK = 0
 
 
@@ -92,7 +92,7 @@ def tile_of(fmt):
         return 4, 4, 8, False
     if fmt in (BC1, BC4):
         return 16, 16, 8, True
-    if fmt in (BC2, BC3, BC5):
+    if fmt in (BC2, BC3, BC5, BC6H_UF16, BC6H_SF16, BC7):
         return 16, 8, 16, True
     return 8, 4, 4, False
 

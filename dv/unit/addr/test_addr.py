@@ -366,7 +366,7 @@ async def test_null_quads(dut):
 
 
 def random_quad(rng, tag):
-    fmt = rng.randrange(10)
+    fmt = rng.randrange(13)
     view = rng.choice((m.VIEW_2D, m.VIEW_2D_ARRAY, m.VIEW_CUBE))
     kind = rng.random()
     if kind < 0.5:
