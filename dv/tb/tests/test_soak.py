@@ -70,7 +70,7 @@ PHASE_WARPS = 24
 MIXED_PHASES = 3
 PRESSURE_PHASES = 2
 RESETS = 1
-FORMATS = tuple(range(10))
+FORMATS = tuple(range(13))
 
 # Descriptor table: good textures first, then the special ones
 GOOD_TEXTURES = 14

@@ -38,7 +38,7 @@ The features below run in the top-level tests against the reference model.
 - LOD from quad derivatives or gradients, bias and clamp, 15 levels, nearest and linear mip filtering.
 - Anisotropic filtering with 1 to 16 probes at the Vulkan probe positions.
 - Cube face selection with seamless edges and corner averaging.
-- Formats RGBA8, RGBA8 sRGB, RGB10A2, RG16F, RGBA16F, R32F and BC1 to BC5.
+- Formats RGBA8, RGBA8 sRGB, RGB10A2, RG16F, RGBA16F, R32F and BC1 to BC5, and since release 1.0 BC6H (unsigned and signed) and BC7 (with sRGB), decoded in every texel unit at 16 texels per clock.
 - An exact filter: every texel is multiplied by its unrounded 25-bit weight, the products of a quad are summed in an 81-bit accumulator, and the result is divided once by a table constant and rounded once to FP16.
 - 64-entry descriptor and sampler caches with validation, prefetch from the front end, 16 fetches of each kind in flight, parity on payloads, tags and valid bits, and SECDED pin counts.
 - 32 KiB texel cache as 4 tag banks of 4 sets by 16 ways, reference-counted lines, a 512-entry footprint FIFO, and a texel cache invalidate that finds its own clear point in the tag stage.
@@ -113,13 +113,17 @@ message of `unit:miss`. Targets are the customer's.
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | RGBA8 bilinear, one 64x64 texture, 2,000 warps | 0.9 quads per clock | 0.952 | top:test_perf:test_bilinear_throughput |
-| RGBA8 bilinear, 16 textures of 16x16, 2,000 warps | 0.9 quads per clock | 0.951 | top:test_perf:test_bilinear_throughput_16_textures |
+| RGBA8 bilinear, 16 textures of 16x16, 2,000 warps | 0.9 quads per clock | 0.950 | top:test_perf:test_bilinear_throughput_16_textures |
+| BC7 bilinear, one 64x64 texture of random blocks, 2,000 warps | 0.9 quads per clock | 0.961 | top:test_perf:test_bilinear_throughput_bc7 |
+| BC6H_SF16 bilinear, one 64x64 texture of random blocks, 2,000 warps | 0.9 quads per clock | 0.961 | top:test_perf:test_bilinear_throughput_bc6h |
 | AXI R channel busy, minified trilinear, 256-cycle latency | 85% | 90.6% | top:test_perf:test_axi_read_utilisation |
-| Worst error against the float64 equations, every format, N = 1 to 16 | 1 code UNORM8, 2 ULP FP16 | 0.31 of the bound | top:test_review:test_accuracy_every_probe_count |
-| Double-bit error on a line filled for the same warp, isolated warp, acceptance to last result | 600 cycles | 591 | top:test_ecc:test_data_double_bit_fill |
-| Double-bit error on a resident line, isolated warp | 600 cycles | 330 | top:test_ecc:test_data_double_bit_resident |
-| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 62 detections in 759,688 word reads, 562 cycles worst | top:test_ecc_rate:test_data_error_rate |
-| 16x anisotropic trilinear warps in every slot, errors in new lines of one warp, time added to that warp's last result against the same run without errors | 600 cycles | 260 (one error), 527 (two errors); from detection 1,309 and 1,576 | top:test_ecc_rate:test_anisotropic_recovery |
+| Worst error against the float64 equations, every format, N = 1 to 16 | 1 code UNORM8, 2 ULP FP16 | 0.306 of the bound | top:test_review:test_accuracy_every_probe_count |
+| Double-bit error on a line filled for the same warp, isolated warp, acceptance to last result | 600 cycles | 594 | top:test_ecc:test_data_double_bit_fill |
+| The same on a BC7 texture | 600 cycles | 594 | top:test_ecc:test_data_double_bit_fill_bc7 |
+| The same on a BC6H_SF16 texture | 600 cycles | 594 | top:test_ecc:test_data_double_bit_fill_bc6h |
+| Double-bit error on a resident line, isolated warp | 600 cycles | 333 | top:test_ecc:test_data_double_bit_resident |
+| Streaming run, 5,000 warps, every slot busy, single-bit errors at 1 in 1,000 and double-bit at 1 in 10,000 word reads, detection to last result | no wrong result, 600 cycles | no wrong result, 61 detections in 759,688 word reads, 565 cycles worst | top:test_ecc_rate:test_data_error_rate |
+| 16x anisotropic trilinear warps in every slot, errors in new lines of one warp, time added to that warp's last result against the same run without errors | 600 cycles | 260 (one error), 527 (two errors); from detection 1,312 and 1,579 | top:test_ecc_rate:test_anisotropic_recovery |
 | Miss, tag stage allocation to AR with a TLB hit | about 6 cycles | 4 | unit:miss:miss_latency |
 | Warp beat 0 to the AR of its first miss, at the ports | reported | 38 cycles | top:test_perf:test_miss_latency |
 | Line fills in flight, held by the L2 model until the figure is reached | 128 | exactly 128, ARIDs 0x00 to 0x7F | top:test_ordering:test_fills_outstanding |
@@ -141,15 +145,17 @@ Coverage and proofs:
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
 | Murphi models, each within five minutes | pass | all six runs pass: line protocol 1,221,828 states in 11 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 122 s; two errors with the refetch's lost request word, 447,883 states in 89 s; a texel cache invalidate, 688,210 states in 104 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 75 s; three errors with the refetch entry's ready held while its own close waits (the held-close case), 2 sub-passes, 112,028 states in 24 s. The machine's load average was between 3 and 10 | make model |
-| Deliberate test bugs (30 rows that run) | every row killed, at most two waived | 28 killed, 2 waived as equivalent (M21, M29) | make mutants |
+| Deliberate test bugs (34 rows that run) | every row killed, at most two waived | 32 killed, 2 waived as equivalent (M21, M29) | make mutants |
 
-The mutant table holds 38 rows. The lines of M01, M07, M10, M14, M17 and M20
+The mutant table holds 42 rows. The lines of M01, M07, M10, M14, M17 and M20
 are gone since the filter, descriptor cache and miss table were rebuilt, and
 those of M03 and M12 since the footprint FIFO and the cube front stall on
 register copies, so M31 to M38 were drawn by the same script to bring the rows
-that run back to 30.
+that run back to 30. M39 to M42 were drawn after release 1.0 on the lines of
+the BC6H and BC7 decode (the decoders, the texel unit and the decode
+pipeline), with the draw script's `--files` option, and all four were killed.
 
-The model checks itself over 3,000 random quads as well (0.31 of the bound,
+The model checks itself over 3,000 random quads as well (0.30 of the bound,
 `python -m model.selfcheck` in `dv/tb`).
 
 ## Synthesis
@@ -454,7 +460,7 @@ so CI runs them without failing on them. No test is listed there now.
 - The whole block's gate-level test starts every flop and RAM word at zero, because from X it stops on an X that synthesis hid in the descriptor cache's level sum and that four-valued simulation cannot resolve (see Gate-level simulation). The reset check starts from X. Only one whole-block test runs on gates (three warps, 24 results), and no routed netlist of the block exists.
 - Layouts exist for 31 tops (see Layout). One tag bank meets the slow corner after routing by only 15.2 ps. Three tops are misses after two attempts. The front end's request RAM (`abt_fe_reqram`) stopped after clock tree synthesis in both attempts, when hold repair reached its cap of 100% hold buffers on input bits that feed its write code flops and RAM write data, with -316.7 ps and then, at 60% utilization on a smaller die, -124.7 ps of hold slack left, and no routing. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036) in its first attempt, and in its second, with 4 um macro halos at 25% utilization, it placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory (stopped at 23.9 GB at half of its first pass with 3,121 violations open), and no setting was found that clearly lowers the router's memory. The data store's read and check stages (`abt_data_check`) stopped at the 100% hold-buffer cap after clock tree synthesis with -124.3 ps of hold slack left on paths from input ports, and the second attempt's 200% cap is refused by the flow's repair (STA-0576), so no timing after routing exists for either. `abt_tag` and `abt_data` are covered only by the layouts of their parts listed under Layout.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
-- The isolated recovery figure, 591 cycles (`top:test_ecc:test_data_double_bit_fill`), is 9 cycles inside its 600-cycle target. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
+- The isolated recovery figure, 594 cycles (`top:test_ecc:test_data_double_bit_fill`, and the same for a BC7 and a BC6H warp), is 6 cycles inside its 600-cycle target. It was 591 in release 1.0, and the three decoder stages that every format passes since BC6H and BC7 added three cycles. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
 - Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 7,647 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
 - The Murphi tag pipeline model runs 5 sub-passes with one error, 3 sub-passes with two errors (the refetch run), 4 with a texel cache invalidate, 3 in the run where a sub-pass waits while its PENDING line's state flips, and 2 with three errors (the held-close run), to stay within five minutes. With three errors and 3 sub-passes it also passes, in 189 s without the liveness check and 597 s with it, which is too long for `make model`. Its first run checks deadlock but not that the head never waits forever. It leaves out the refetch's translation and its faults, the fault manager stalling bus-error records, fills' beats before the last, the order of the bus close queue and the data store's read stage ahead of its check stage (`model/README.rst`). Because it has no fill beats before the last, a held refetch close can wait in any clock of the model, which covers more orders than the RTL's wait for a clock without an R beat.
 - A line whose walk faulted and whose tag parity then goes bad goes to the refetch entry, which closes it with the data flag, so its quads return DATA_ERROR and the case counts REFETCH (as the specification now says). Only a double-bit error or a bad state leads to a refetch that fetches.
