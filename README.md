@@ -266,7 +266,7 @@ falling back to global-route estimates.
 | abt_miss_route | sub-module of abt_miss (R channel), 60 um die set by its pins | 6,257 | 652.9 | +1,099.1 | +46.8 | +1,354.9 | +18.3 | 0 |
 | abt_fp32_add | FP32 adder, 6 in each of the cube's 4 face units and 6 in its front | 2,600 | 314.9 | +904.9 | +12.0 | +1,700.0 | +17.6 | 0 |
 | abt_fp32_mul | FP32 multiplier, 14 in each of the cube's 4 face units | 4,287 | 504.3 | +884.3 | +16.9 | +1,666.9 | +15.3 | 0 |
-| abt_decode_texel | one of the 16 texel units of abt_decode | 11,890 | 1,305.1 | +56.8 | +43.2 | +1,284.2 | +28.4 | 0 |
+| abt_decode_texel | one of the 16 texel units of abt_decode, with its BC7 and BC6H decoders | 22,546 | 2,581.5 | +144.5 | +70.6 | +1,290.5 | +29.7 | 0 |
 | abt_miss_update | sub-module of abt_miss (line state updates), 20 um die | 435 | 56.6 | +1,191.0 | +8.5 | +1,395.8 | +12.0 | 0 |
 | abt_data_head | sub-module of abt_data (head check and bank issue, no flops), 60 um die set by its pins | 2,011 | 193.4 | +779.1 | +46.6 | +1,207.8 | +43.1 | 0 |
 | abt_miss_close | sub-module of abt_miss (entry close), through its flat shell | 8,618 | 1,146.6 | +724.6 | +58.7 | +1,251.4 | +26.5 | 0 |
@@ -343,9 +343,13 @@ hold repair reached the cap of 100% hold buffers on input bits that feed its
 write code flops and RAM write data, against the 20 ps hold budget of every
 input. The second attempt, at 60% utilization on a die of 250 um, left
 -124.7 ps after 42,181 hold buffers, with no routing. `syn/README.rst` gives
-both attempts and the run order. The decode
-texel unit meets the slow corner by 56.8 ps after routing, the next thinnest
-margin.
+both attempts and the run order.
+
+The decode texel unit was laid out again after release 1.0 with its BC7 and
+BC6H decoders and the three stages that every format now passes (28 minutes
+with six cores, 17 of them in detailed routing at a peak of 8.5 GB). Its row
+above is of that run. In release 1.0, without the decoders, it had 11,890
+cells and met the slow corner by only 56.8 ps.
 
 The modules below have no layout. Cell counts are from `make synth
 SYNTH_TOP=<unit>`.
