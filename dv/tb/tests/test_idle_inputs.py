@@ -117,7 +117,7 @@ def samplers(rng):
 
 def place_textures(env, rng, count):
     """count textures over every format, with 2D, array and cube views on both page sizes."""
-    formats = list(range(10))
+    formats = list(range(13))
     rng.shuffle(formats)
     views = [VIEW_2D, VIEW_2D_ARRAY, VIEW_CUBE] * ((count + 2) // 3)
     rng.shuffle(views)

@@ -118,5 +118,5 @@ async def test_random_anisotropic(dut):
 
 @cocotb.test()
 async def test_random_formats(dut):
-    await random_run(dut, seed=24, linear=True, formats=tuple(range(10)))
+    await random_run(dut, seed=24, linear=True, formats=tuple(range(13)))
 

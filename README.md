@@ -167,7 +167,7 @@ synthesized on its own from the same config and SDC through its flat-port
 shell (`make synth SYNTH_TOP=<unit>`). Area is in square micrometres with the
 macros, slack in picoseconds, and a positive slack meets 320 MHz.
 
-The whole block meets 3,125 ps at WC before placement, by 454.7 ps with no
+The whole block met 3,125 ps at WC before placement, by 454.7 ps with no
 failing endpoint, in a hierarchical run (`make synth SYNTH_HIERARCHICAL=1`)
 at the configuration's 4,096-bit memory limit. That run took 2 hours 20
 minutes of synthesis with a peak of 5.9 GB, then the timing step. It is of
@@ -180,7 +180,12 @@ banks became a module of their own (`abt_data_bank`, proved equal to the
 old store by a Yosys equivalence check), whose RAM is not read in a cycle
 whose read takes the fill register. Each of those units was synthesized
 again alone on the final RTL (their rows below), and the whole block has not
-been synthesized again since. Its 40 worst paths all start at one
+been synthesized again since. Nor has it been synthesized with the BC7 and
+BC6H decoders that came after release 1.0. Decode, the only unit that they
+changed beyond format tables of a few lines in the descriptor cache, the
+addressing unit and the filter, meets 3,125 ps on its own with them
+(`make synth SYNTH_TOP=abt_decode`, +878.8 ps, 400,447 cells against
+213,079 without them). Its 40 worst paths all start at one
 register of the descriptor cache's queue and end in the sampler cache's tag,
 parity and flag flops, through the 64-entry tag compare and the allocation
 that follows it in the same cycle, and all of its 200 worst endpoints are in
@@ -192,8 +197,10 @@ register that led an earlier run are not among them.
 Every unit row was synthesized through its flat-port shell, the flat ones
 with the speed ABC script and no resource sharing, and every unit row is of
 the final RTL: the cube front, the miss table, the data store and the filter
-were run again after their changes, and the other units' RTL did not change
-after their runs. A
+were run again after their changes, decode after the BC7 and BC6H decoders
+went in, and the other units' RTL did not change after their runs, except
+for the BC6H and BC7 entries of the format tables in the descriptor cache,
+the addressing unit and the filter, which have not been synthesized since. A
 positive worst slack means no failing endpoint, so no row has one.
 
 | Unit | Cells | Area | Macros | Worst slack | RTL of the run |
@@ -205,7 +212,7 @@ positive worst slack means no failing endpoint, so no row has one.
 | abt_addr | 176,486 | 23,115.1 | 0 | +1,242.7 | final |
 | abt_miss | 63,420 | 9,244.9 | 6 | +1,264.5 | final, flat |
 | abt_utlb | 24,964 | 3,590.6 | 0 | +1,625.8 | final |
-| abt_decode | 213,079 | 24,474.3 | 0 | +698.9 | final |
+| abt_decode | 400,447 | 46,246.0 | 0 | +878.8 | final, with the BC7 and BC6H decoders |
 | abt_filter | 462,817 | 57,354.4 | 2 | +571.6 | final |
 | abt_ret | 3,831 | 614.4 | 0 | +1,235.7 | final |
 | abt_fault | 6,433 | 1,390.8 | 2 | +1,377.8 | final |
@@ -213,7 +220,7 @@ positive worst slack means no failing endpoint, so no row has one.
 | abt_tag | 174,996 | 23,303.9 | 0 | +575.0 | final, hierarchical |
 | abt_fpfifo | 16,073 | 16,562.5 | 52 | +1,260.0 | final, hierarchical |
 | abt_data | 86,295 | 24,496.2 | 48 | +1,101.3 | final, hierarchical |
-| abt_tmu (whole block) | 2,078,655 | 340,266.9 | 151 | +454.7 | before the unreset fixes, hierarchical |
+| abt_tmu (whole block) | 2,078,655 | 340,266.9 | 151 | +454.7 | release 1.0 before its unreset fixes, without BC7 and BC6H, hierarchical |
 
 The whole block is synthesized with `SYNTH_HIERARCHICAL=1`, which maps each
 kept module on its own (525 of them in the last run). Flat, it did not finish
@@ -425,8 +432,14 @@ and passed.
 
 ## Release status
 
-This is release 1.0. It has every feature of the first release (see
-Features), and no data corruption or hang is known. Every top of the layout
+Release 1.0 is the commit "Release 1.0: the request RAM's layout is a miss
+after two attempts, and the README calls the block release 1.0" (tag `v1.0`
+where tags are kept). This version adds the BC6H and BC7 formats to it, and
+their closure is not complete (see BC6H and BC7 below). The next paragraphs
+are the release statement.
+
+Release 1.0 has every feature of the first release (see Features), and no
+data corruption or hang is known. Every top of the layout
 table has passed `make pnr` at both corners or is listed as a miss after two
 attempts (the footprint FIFO, the data store's read and check stages and the
 front end's request RAM). The whole block met 3,125 ps at WC before
@@ -439,7 +452,7 @@ sent by a refetch whose request word was lost, whose answer would have gone
 to the next refetch. All four are fixed, each with a test or an assertion
 that fails without the fix (microarchitecture document, Unreset state).
 
-What was run on the final RTL:
+What was run for release 1.0, on its final RTL:
 
 | Check | Make target | Result |
 |---|---|---|
@@ -454,12 +467,43 @@ What was run on the final RTL:
 | Layout at WC and BC | `make pnr LAYOUT_TOP=<top>` | 31 tops routed with every net, no DRC violation and positive setup and hold slack at both corners, six of them on earlier RTL of this release (see Layout); `abt_fpfifo`, `abt_data_check` and `abt_fe_reqram` misses after two attempts |
 | Gate-level simulation | `make gatesim GATESIM_INLINE=1` | on the netlists of the RTL before the unreset fixes: the whole block's reset check from X and its bilinear test from a zero start pass; every unit's reset check passes; one of the addressing unit's six cases on gates fails, a limit of four-valued simulation (Known issues); `make gatesim GATESIM_TOP=abt_addr` ran again on the addressing unit's netlist, whose RTL the fixes left as it was |
 
+### BC6H and BC7
+
+The first feature after release 1.0 adds format codes 10 BC6H_UF16, 11
+BC6H_SF16 and 12 BC7 (specification, Texel conversion, BC7 and BC6H). Each of
+the 16 texel units of decode has a BC7 and a BC6H decoder of three stages, and
+every format now passes those three stages, so a hit takes three cycles more.
+The model's decoders were written from the specification by verifiers who did
+not read the RTL. BC7 is checked against Pillow's decoder, and BC6H, as FP16
+bits, against a second decoder written from the specification by another
+verifier (design review, DR-30 to DR-32). What was run on this version:
+
+| Check | Make target | Result |
+|---|---|---|
+| Lint, elaboration, proofs | `make lint`, `make elab`, `make formal` | pass, 10 of 10 proofs |
+| Unit benches and top-level tests | `make coverage` | see the last CI run below |
+| Decoder bench, model cross-checks | `make test` (`unit:bptc`) | 19 cases: every BC7 mode, partition shape, rotation and index selection, every BC6H mode in both signednesses, both -Inf blocks and the reserved modes, against the model; the model against Pillow (BC7) and the second decoder (BC6H) |
+| Top-level BC6H and BC7 tests | `make test` (`top:test_bptc`) | 2D, array and cube views, nearest, bilinear, trilinear and 16x anisotropic filtering, border and mirror, BC7 with sRGB, both BC6H formats, reserved blocks, both -Inf blocks and the descriptor rules, against the model |
+| Throughput and recovery | `make test` | BC7 and BC6H_SF16 bilinear 0.961 quads per clock; isolated recovery 594 cycles for RGBA8, BC7 and BC6H (see Measured results) |
+| Deliberate test bugs | `make mutants` | M39 to M42 on the decode lines, all four killed |
+| Decode synthesis | `make synth SYNTH_TOP=abt_decode` | 400,447 cells, +878.8 ps at WC |
+| Texel unit layout | `make pnr LAYOUT_TOP=abt_decode_texel` | 22,546 cells, setup +144.5 ps WC, hold +29.7 ps BC, 0 DRC |
+
+Not yet run on this version, so the feature is not closed: the whole-block
+`make synth` (last run on release 1.0's RTL before its unreset fixes), the
+unit synthesis of the descriptor cache, the addressing unit and the filter
+after their format tables took the new codes, and every gate-level run except
+decode's reset check (see Gate-level simulation).
+
 ## Known issues
 
 Each line is a failing test, a missed target, a check not run or a part not
 yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them. No test is listed there now.
 
+- The BC6H and BC7 feature is not closed. The whole block has not been synthesized with the decoders (`make synth`, about 2 hours 20 minutes with the machine alone), the descriptor cache, the addressing unit and the filter have not been synthesized again after their format tables took the new codes, and no gate-level run but decode's reset check has used a netlist with the decoders. Decode alone meets 3,125 ps with them (+878.8 ps) and its texel unit routes clean at both corners.
+- Three readings of the BC6H text were settled by the Direct3D 11 decoder, which the specification names as matching. The block format table of the Khronos text leaves out the bit of the fourth blue endpoint at bit 76 in two modes and never places the 5-bit partition field (bits 77 to 81), a signed transformed endpoint is sign-extended again after it wraps, and an interpolated -1 gives +0.0 rather than the sign bit alone (the specification says so). The model, the second decoder and the RTL all follow Direct3D there, so a reading that all three share would not be caught by comparing them. Pillow's BC7 decoder gives alpha 255 for a reserved block where the specification gives 0, so reserved BC7 blocks are checked against the specification, not against Pillow.
+- Only `test_bptc`, `test_soak` and the targets' cases draw BC6H and BC7 at the top level. `test_random`, `test_idle_inputs` and `test_first_use` still draw the formats of release 1.0.
 - A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
 - The whole block's gate-level test starts every flop and RAM word at zero, because from X it stops on an X that synthesis hid in the descriptor cache's level sum and that four-valued simulation cannot resolve (see Gate-level simulation). The reset check starts from X. Only one whole-block test runs on gates (three warps, 24 results), and no routed netlist of the block exists.
 - Layouts exist for 31 tops (see Layout). One tag bank meets the slow corner after routing by only 15.2 ps. Three tops are misses after two attempts. The front end's request RAM (`abt_fe_reqram`) stopped after clock tree synthesis in both attempts, when hold repair reached its cap of 100% hold buffers on input bits that feed its write code flops and RAM write data, with -316.7 ps and then, at 60% utilization on a smaller die, -124.7 ps of hold slack left, and no routing. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036) in its first attempt, and in its second, with 4 um macro halos at 25% utilization, it placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory (stopped at 23.9 GB at half of its first pass with 3,121 violations open), and no setting was found that clearly lowers the router's memory. The data store's read and check stages (`abt_data_check`) stopped at the 100% hold-buffer cap after clock tree synthesis with -124.3 ps of hold slack left on paths from input ports, and the second attempt's 200% cap is refused by the flow's repair (STA-0576), so no timing after routing exists for either. `abt_tag` and `abt_data` are covered only by the layouts of their parts listed under Layout.
