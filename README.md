@@ -411,8 +411,11 @@ An earlier netlist of this release also had the addressing unit's ready to
 LOD follow the unreset quad data while no quad was valid. The RTL now holds
 that ready high whenever no quad is valid.
 
-The reset check passes on the netlists of all fifteen units as well (`make
-gatesim GATESIM_TOP=<unit>`), and the unit benches of the micro-TLB, the
+Decode's netlist with the BC7 and BC6H decoders (`make synth
+SYNTH_TOP=abt_decode` after release 1.0) passes the reset check from X too
+(`make gatesim GATESIM_TOP=abt_decode GATESIM_INLINE=1`, its two control
+outputs, 286 s). The reset check passes on the netlists of all fifteen units
+of release 1.0 as well (`make gatesim GATESIM_TOP=<unit>`), and the unit benches of the micro-TLB, the
 descriptor cache and the addressing unit run on their netlists (`make gatesim
 GATESIM_TOP=abt_utlb`, `abt_dsc`, `abt_addr`), the last two also with X on
 every data input while its valid is low. On the netlists of the RTL before
@@ -493,7 +496,7 @@ Not yet run on this version, so the feature is not closed: the whole-block
 `make synth` (last run on release 1.0's RTL before its unreset fixes), the
 unit synthesis of the descriptor cache, the addressing unit and the filter
 after their format tables took the new codes, and every gate-level run except
-decode's reset check (see Gate-level simulation).
+decode's reset check, which passes (see Gate-level simulation).
 
 ## Known issues
 
