@@ -491,6 +491,7 @@ verifier (design review, DR-30 to DR-32). What was run on this version:
 | Deliberate test bugs | `make mutants` | M39 to M42 on the decode lines, all four killed |
 | Decode synthesis | `make synth SYNTH_TOP=abt_decode` | 400,447 cells, +878.8 ps at WC |
 | Texel unit layout | `make pnr LAYOUT_TOP=abt_decode_texel` | 22,546 cells, setup +144.5 ps WC, hold +29.7 ps BC, 0 DRC |
+| Decode's reset check on gates | `make gatesim GATESIM_TOP=abt_decode GATESIM_INLINE=1` | pass from X, both control outputs known and at their reset values |
 
 Not yet run on this version, so the feature is not closed: the whole-block
 `make synth` (last run on release 1.0's RTL before its unreset fixes), the
