@@ -217,7 +217,7 @@ class Software:
         self.errors = []
         self.accesses = 0
         self.quads_seen = 0
-        cocotb.start_soon(self.run())
+        self.task = cocotb.start_soon(self.run())
 
     async def run(self):
         env = self.env
@@ -262,6 +262,8 @@ class Software:
     async def stop(self):
         self.running = False
         await ClockCycles(self.env.dut.clk, 300)
+        # A drain can outlast the wait, and its records count only once it has returned
+        await self.task
         assert not self.errors, f"register accesses: {self.errors[:4]}"
 
 
