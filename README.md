@@ -507,7 +507,6 @@ so CI runs them without failing on them. No test is listed there now.
 
 - The BC6H and BC7 feature is not closed. The whole block has not been synthesized with the decoders (`make synth`, about 2 hours 20 minutes with the machine alone), the descriptor cache, the addressing unit and the filter have not been synthesized again after their format tables took the new codes, and no gate-level run but decode's reset check has used a netlist with the decoders. Decode alone meets 3,125 ps with them (+878.8 ps) and its texel unit routes clean at both corners.
 - Three readings of the BC6H text were settled by the Direct3D 11 decoder, which the specification names as matching. The block format table of the Khronos text leaves out the bit of the fourth blue endpoint at bit 76 in two modes and never places the 5-bit partition field (bits 77 to 81), a signed transformed endpoint is sign-extended again after it wraps, and an interpolated -1 gives +0.0 rather than the sign bit alone (the specification says so). The model, the second decoder and the RTL all follow Direct3D there, so a reading that all three share would not be caught by comparing them. Pillow's BC7 decoder gives alpha 255 for a reserved block where the specification gives 0, so reserved BC7 blocks are checked against the specification, not against Pillow.
-- Only `test_bptc`, `test_soak` and the targets' cases draw BC6H and BC7 at the top level. `test_random`, `test_idle_inputs` and `test_first_use` still draw the formats of release 1.0.
 - A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
 - The whole block's gate-level test starts every flop and RAM word at zero, because from X it stops on an X that synthesis hid in the descriptor cache's level sum and that four-valued simulation cannot resolve (see Gate-level simulation). The reset check starts from X. Only one whole-block test runs on gates (three warps, 24 results), and no routed netlist of the block exists.
 - Layouts exist for 31 tops (see Layout). One tag bank meets the slow corner after routing by only 15.2 ps. Three tops are misses after two attempts. The front end's request RAM (`abt_fe_reqram`) stopped after clock tree synthesis in both attempts, when hold repair reached its cap of 100% hold buffers on input bits that feed its write code flops and RAM write data, with -316.7 ps and then, at 60% utilization on a smaller die, -124.7 ps of hold slack left, and no routing. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036) in its first attempt, and in its second, with 4 um macro halos at 25% utilization, it placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory (stopped at 23.9 GB at half of its first pass with 3,121 violations open), and no setting was found that clearly lowers the router's memory. The data store's read and check stages (`abt_data_check`) stopped at the 100% hold-buffer cap after clock tree synthesis with -124.3 ps of hold slack left on paths from input ports, and the second attempt's 200% cap is refused by the flow's repair (STA-0576), so no timing after routing exists for either. `abt_tag` and `abt_data` are covered only by the layouts of their parts listed under Layout.
