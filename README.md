@@ -80,12 +80,10 @@ line reaches, and a mutant row first runs the case that killed it in the
 table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
-on the machine's eight cores while a layout ran beside it, the whole of
-`.ci/run` took 41 minutes (2,457 s wall), 27 of them in the coverage run.
-Pinned to four cores beside a layout and a unit synthesis it took 43 minutes
-on a version with the same cases. An earlier version,
-with 338 cases in place of today's 460, took 26 minutes pinned to four cores
-beside the whole-block synthesis.
+on the machine's eight cores beside two unit synthesis runs, the whole of
+`.ci/run` took about 25 minutes on this version with its 492 cases, 11 of
+them in the coverage run. Release 1.0, with 460 cases, took 41 minutes
+(2,457 s wall) while a layout ran beside it.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
 
@@ -140,9 +138,9 @@ Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 97.87% | make coverage |
-| RTL branch coverage over the whole suite, checkers excluded | 90% | 96.72% | make coverage |
-| Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 270 format by filter by address mode by view bins | make coverage |
+| RTL line coverage over the whole suite, checkers excluded | 90% | 96.95% | make coverage |
+| RTL branch coverage over the whole suite, checkers excluded | 90% | 95.19% | make coverage |
+| Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 351 format by filter by address mode by view bins and the 179 BC7 and BC6H decode points | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
 | Murphi models, each within five minutes | pass | all six runs pass: line protocol 1,221,828 states in 11 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 122 s; two errors with the refetch's lost request word, 447,883 states in 89 s; a texel cache invalidate, 688,210 states in 104 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 75 s; three errors with the refetch entry's ready held while its own close waits (the held-close case), 2 sub-passes, 112,028 states in 24 s. The machine's load average was between 3 and 10 | make model |
 | Deliberate test bugs (34 rows that run) | every row killed, at most two waived | 32 killed, 2 waived as equivalent (M21, M29) | make mutants |
@@ -206,7 +204,7 @@ positive worst slack means no failing endpoint, so no row has one.
 | Unit | Cells | Area | Macros | Worst slack | RTL of the run |
 |---|---|---|---|---|---|
 | abt_fe | 68,456 | 42,875.6 | 12 | +1,297.2 | final |
-| abt_dsc | 126,736 | 23,794.1 | 4 | +892.8 | final |
+| abt_dsc | 126,482 | 23,833.3 | 4 | +871.0 | final, with the BC7 and BC6H format codes |
 | abt_cube | 380,048 | 54,783.3 | 25 | +486.2 | final |
 | abt_lod | 51,044 | 7,607.7 | 0 | +1,324.3 | final |
 | abt_addr | 176,486 | 23,115.1 | 0 | +1,242.7 | final |
@@ -484,7 +482,7 @@ verifier (design review, DR-30 to DR-32). What was run on this version:
 | Check | Make target | Result |
 |---|---|---|
 | Lint, elaboration, proofs | `make lint`, `make elab`, `make formal` | pass, 10 of 10 proofs |
-| Unit benches and top-level tests | `make coverage` | see the last CI run below |
+| Unit benches and top-level tests | `make coverage` | 492 passed, 0 failed, none listed as known failures; 96.95% of lines, 95.19% of branches, every cover point hit |
 | Decoder bench, model cross-checks | `make test` (`unit:bptc`) | 19 cases: every BC7 mode, partition shape, rotation and index selection, every BC6H mode in both signednesses, both -Inf blocks and the reserved modes, against the model; the model against Pillow (BC7) and the second decoder (BC6H) |
 | Top-level BC6H and BC7 tests | `make test` (`top:test_bptc`) | 2D, array and cube views, nearest, bilinear, trilinear and 16x anisotropic filtering, border and mirror, BC7 with sRGB, both BC6H formats, reserved blocks, both -Inf blocks and the descriptor rules, against the model |
 | Throughput and recovery | `make test` | BC7 and BC6H_SF16 bilinear 0.961 quads per clock; isolated recovery 594 cycles for RGBA8, BC7 and BC6H (see Measured results) |
@@ -506,6 +504,7 @@ yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them. No test is listed there now.
 
 - The BC6H and BC7 feature is not closed. The whole block has not been synthesized with the decoders (`make synth`, about 2 hours 20 minutes with the machine alone), the descriptor cache, the addressing unit and the filter have not been synthesized again after their format tables took the new codes, and no gate-level run but decode's reset check has used a netlist with the decoders. Decode alone meets 3,125 ps with them (+878.8 ps) and its texel unit routes clean at both corners.
+- Line and branch coverage of the new decode files is below the suite's figure: the BC6H and BC7 tables package 31.6% of lines, the texel unit 81.0% of lines and 67.5% of branches, the BC6H decoder 89.8% and 60.3%. The points left are `return` lines inside functions (the mode table and unquantization of the BC6H decoder, the table look-ups, and the BC1 to BC5 palettes of the texel unit), which the cases of every mode and format do reach, as the decoder bench's checks against the model show. Verilator gave them no count, and why has not been traced.
 - Three readings of the BC6H text were settled by the Direct3D 11 decoder, which the specification names as matching. The block format table of the Khronos text leaves out the bit of the fourth blue endpoint at bit 76 in two modes and never places the 5-bit partition field (bits 77 to 81), a signed transformed endpoint is sign-extended again after it wraps, and an interpolated -1 gives +0.0 rather than the sign bit alone (the specification says so). The model, the second decoder and the RTL all follow Direct3D there, so a reading that all three share would not be caught by comparing them. Pillow's BC7 decoder gives alpha 255 for a reserved block where the specification gives 0, so reserved BC7 blocks are checked against the specification, not against Pillow.
 - A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
 - The whole block's gate-level test starts every flop and RAM word at zero, because from X it stops on an X that synthesis hid in the descriptor cache's level sum and that four-valued simulation cannot resolve (see Gate-level simulation). The reset check starts from X. Only one whole-block test runs on gates (three warps, 24 results), and no routed netlist of the block exists.
