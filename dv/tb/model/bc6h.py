@@ -2,6 +2,8 @@
 import re
 from dataclasses import dataclass
 
+from .bc7 import ANCHOR_2, PARTITIONS_2, WEIGHTS
+
 BLOCK_BYTES = 16
 TEXELS = 16
 
@@ -76,31 +78,9 @@ MODES = [
 MODE_BY_CODE = {mode.code: mode for mode in MODES}
 RESERVED_CODES = (0b10011, 0b10111, 0b11011, 0b11111)
 
-# Two-region partition shapes 0 to 31, region of texel n = 4*y + x, rows of four
-PARTITIONS = [
-    "0011001100110011", "0001000100010001", "0111011101110111", "0001001100110111",
-    "0000000100010011", "0011011101111111", "0001001101111111", "0000000100110111",
-    "0000000000010011", "0011011111111111", "0000000101111111", "0000000000010111",
-    "0001011111111111", "0000000011111111", "0000111111111111", "0000000000001111",
-    "0000100011101111", "0111000100000000", "0000000010001110", "0111001100010000",
-    "0011000100000000", "0000100011001110", "0000000010001100", "0111001100110001",
-    "0011000100010000", "0000100010001100", "0110011001100110", "0011011001101100",
-    "0001011111101000", "0000111111110000", "0111000110001110", "0011100110011100",
-]
-PARTITIONS = [[int(region) for region in shape] for shape in PARTITIONS]
-
-# Anchor texel of region 1
-ANCHORS = [
-    15, 15, 15, 15, 15, 15, 15, 15,
-    15, 15, 15, 15, 15, 15, 15, 15,
-    15, 2, 8, 2, 2, 8, 8, 15,
-    2, 8, 2, 2, 8, 8, 2, 2,
-]
-
-WEIGHTS = {
-    3: [0, 9, 18, 27, 37, 46, 55, 64],
-    4: [0, 4, 9, 13, 17, 21, 26, 30, 34, 38, 43, 47, 51, 55, 60, 64],
-}
+# BC6H uses the first 32 two-subset shapes of BC7, with the same anchors and weights
+PARTITIONS = [[int(region) for region in shape] for shape in PARTITIONS_2[:32]]
+ANCHORS = ANCHOR_2[:32]
 
 _FIELD = re.compile(r"([a-z]\d?)\[(\d+)(?::(\d+))?\]")
 
