@@ -80,9 +80,9 @@ line reaches, and a mutant row first runs the case that killed it in the
 table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
-on the machine's eight cores beside two unit synthesis runs, the whole of
-`.ci/run` took about 25 minutes on this version with its 492 cases, 11 of
-them in the coverage run. Release 1.0, with 460 cases, took 41 minutes
+on the machine's eight cores beside a unit synthesis run, the whole of
+`.ci/run` took 20 minutes (1,220 s wall) on this version with its 492 cases,
+12 of them in the coverage run. Release 1.0, with 460 cases, took 41 minutes
 (2,457 s wall) while a layout ran beside it.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
