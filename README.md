@@ -196,10 +196,12 @@ Every unit row was synthesized through its flat-port shell, the flat ones
 with the speed ABC script and no resource sharing, and every unit row is of
 the final RTL: the cube front, the miss table, the data store and the filter
 were run again after their changes, decode after the BC7 and BC6H decoders
-went in, the descriptor cache and the addressing unit after their format
-tables took the new codes, and the other units' RTL did not change after
-their runs, except for the BC6H entries of the filter's denominator table,
-which has not been synthesized since. A
+went in, the descriptor cache, the addressing unit and the filter after their
+format tables took the new codes, and the other units' RTL did not change
+after their runs. The filter's slack fell from +571.6 ps to +465.4 ps between
+its last two runs, for a change of one case item in its denominator table.
+Its worst path now runs from a multiply tap's product register to a lane
+sum's alignment register, and why it moved has not been traced. A
 positive worst slack means no failing endpoint, so no row has one.
 
 | Unit | Cells | Area | Macros | Worst slack | RTL of the run |
@@ -212,7 +214,7 @@ positive worst slack means no failing endpoint, so no row has one.
 | abt_miss | 63,420 | 9,244.9 | 6 | +1,264.5 | final, flat |
 | abt_utlb | 24,964 | 3,590.6 | 0 | +1,625.8 | final |
 | abt_decode | 400,447 | 46,246.0 | 0 | +878.8 | final, with the BC7 and BC6H decoders |
-| abt_filter | 462,817 | 57,354.4 | 2 | +571.6 | final |
+| abt_filter | 462,999 | 57,376.1 | 2 | +465.4 | final, with the BC6H format codes |
 | abt_ret | 3,831 | 614.4 | 0 | +1,235.7 | final |
 | abt_fault | 6,433 | 1,390.8 | 2 | +1,377.8 | final |
 | abt_regs | 10,964 | 1,313.4 | 0 | +1,031.9 | final |
@@ -493,9 +495,8 @@ verifier (design review, DR-30 to DR-32). What was run on this version:
 | Decode's reset check on gates | `make gatesim GATESIM_TOP=abt_decode GATESIM_INLINE=1` | pass from X, both control outputs known and at their reset values |
 
 Not yet run on this version, so the feature is not closed: the whole-block
-`make synth` (last run on release 1.0's RTL before its unreset fixes), the
-unit synthesis of the filter after its denominator table took the BC6H
-codes, and every gate-level run except
+`make synth` (last run on release 1.0's RTL before its unreset fixes), and
+every gate-level run except
 decode's reset check, which passes (see Gate-level simulation).
 
 ## Known issues
@@ -504,7 +505,7 @@ Each line is a failing test, a missed target, a check not run or a part not
 yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them. No test is listed there now.
 
-- The BC6H and BC7 feature is not closed. The whole block has not been synthesized with the decoders (`make synth`, about 2 hours 20 minutes with the machine alone), the filter has not been synthesized again after its denominator table took the BC6H codes, and no gate-level run but decode's reset check has used a netlist with the decoders. Decode alone meets 3,125 ps with them (+878.8 ps) and its texel unit routes clean at both corners.
+- The BC6H and BC7 feature is not closed. The whole block has not been synthesized with the decoders (`make synth`, about 2 hours 20 minutes with the machine alone), and no gate-level run but decode's reset check has used a netlist with the decoders. Decode alone meets 3,125 ps with them (+878.8 ps) and its texel unit routes clean at both corners.
 - Line and branch coverage of the new decode files is below the suite's figure: the BC6H and BC7 tables package 31.6% of lines, the texel unit 81.0% of lines and 67.5% of branches, the BC6H decoder 89.8% and 60.3%. The points left are `return` lines inside functions (the mode table and unquantization of the BC6H decoder, the table look-ups, and the BC1 to BC5 palettes of the texel unit), which the cases of every mode and format do reach, as the decoder bench's checks against the model show. Verilator gave them no count, and why has not been traced.
 - Three readings of the BC6H text were settled by the Direct3D 11 decoder, which the specification names as matching. The block format table of the Khronos text leaves out the bit of the fourth blue endpoint at bit 76 in two modes and never places the 5-bit partition field (bits 77 to 81), a signed transformed endpoint is sign-extended again after it wraps, and an interpolated -1 gives +0.0 rather than the sign bit alone (the specification says so). The model, the second decoder and the RTL all follow Direct3D there, so a reading that all three share would not be caught by comparing them. Pillow's BC7 decoder gives alpha 255 for a reserved block where the specification gives 0, so reserved BC7 blocks are checked against the specification, not against Pillow.
 - A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
