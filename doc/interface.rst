@@ -20,8 +20,11 @@ Clock and reset
 The block has one clock ``clk`` (320 MHz, 3.125 ns) and one synchronous
 active-low reset ``rst_n``, which the integrator synchronizes to ``clk``. The
 APB port runs on ``clk`` too, so there is a single clock domain and a single
-reset domain. Every input is sampled at the rising edge of ``clk`` and every
-output changes only after it.
+reset domain. Every input is sampled at the rising edge of ``clk``, and every
+output but ``prdata`` and ``pslverr`` changes only after it. Those two are
+decoded from the APB inputs within the cycle, as given in the APB port table,
+so their path from the APB inputs must fit the input delay, the decode and the
+output delay into one cycle.
 
 Reset clears all control state and drops every warp, fill, walk and fault record
 in flight. RAM contents are not reset, but every valid bit is, and no RAM word is
@@ -34,8 +37,10 @@ edge of ``clk``. Every control flop resets synchronously on that edge, so a
 longer reset has the same effect.
 
 While ``rst_n`` is sampled low, no port accepts a transfer and every output is
-held at the value in the table below. Inputs are ignored, including
-``res_credit`` pulses and APB accesses.
+held at the value in the table below. Inputs are ignored then, including
+``res_credit`` pulses and APB accesses. An input is ignored only at an edge at
+which ``rst_n`` is sampled low, so a ``res_credit`` pulse in the cycle in which
+``rst_n`` is released is counted.
 
 .. list-table:: Outputs while in reset
    :header-rows: 1
@@ -257,7 +262,9 @@ when the shader sends beat 0 of a warp. Beats 1 to 7 need no credit. The TMU
 advertises its 32 warp slots after reset as described under reset above, and
 returns one credit in the cycle after the result of beat 7 of a warp has been
 sent (so the credit for a cancelled or faulted warp also returns with its beat
-7 result). Parked warps keep their slots and credits.
+7 result). A credit that falls due while the reset credits are still being
+returned follows them, so the pulses stay on consecutive cycles and none is
+lost. Parked warps keep their slots and credits.
 
 Result credits count the shader's result buffer entries. The TMU keeps a result
 credit counter of 8 bits, zero at reset, which is raised by every ``res_credit``
@@ -392,8 +399,10 @@ MMU port
 
 The MMU port carries page walks for the micro-TLB. A walk request is
 transferred when ``mmu_req_valid`` and ``mmu_req_ready`` are both high, and a
-response when ``mmu_rsp_valid`` and ``mmu_rsp_ready`` are both high.
-``mmu_rsp_ready`` is high in every cycle outside reset.
+response when ``mmu_rsp_valid`` and ``mmu_rsp_ready`` are both high. Once
+``mmu_req_valid`` is high, it stays high with the same ``mmu_req_id`` and
+``mmu_req_vpn`` until ``mmu_req_ready`` is high. ``mmu_rsp_ready`` is high in
+every cycle outside reset.
 
 .. list-table:: MMU port
    :header-rows: 1
@@ -439,8 +448,9 @@ the low four bits of ``ppn`` are ignored and the physical address is
 
 The micro-TLB holds 32 translations. A 4 KiB entry matches when VA[47:12] is
 equal, a 64 KiB entry when VA[47:16] is equal. When more than one entry matches,
-the entry with the lowest index is used. A miss to a page that already has a
-walk outstanding waits for that walk and issues none of its own. Because the
+the entry with the lowest index is used. A miss to a page whose walk is
+outstanding, or has returned and is still answering its waiters, takes that
+walk's answer, a fault included, and issues no walk of its own. Because the
 page size is not known before the walk, walks are merged on VA[47:12], so two
 misses to different 4 KiB pages of one 64 KiB page may issue two walks. Both
 responses are stored, and the duplicate entry is harmless. The choice of the
@@ -465,15 +475,20 @@ The control port is an APB slave with a 4 KiB window of 32-bit registers.
    * - ``paddr``
      - 12
      - byte address, bits [1:0] are ignored
-   * - ``pwdata``, ``prdata``
-     - 32 each
-     - write and read data
+   * - ``pwdata``
+     - 32
+     - write data
+   * - ``prdata``
+     - 32
+     - read data, from the setup phase of a read on, and zero otherwise,
+       decoded within the cycle from ``psel``, ``pwrite`` and ``paddr``
    * - ``pready``
      - 1
      - high in every cycle outside reset, so every access takes two cycles
    * - ``pslverr``
      - 1
-     - high in the access phase of an access to an unmapped address
+     - high in the access phase of an access to an unmapped address, decoded
+       within the cycle from ``psel``, ``penable`` and ``paddr``
    * - ``irq``
      - 1
      - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
@@ -599,7 +614,7 @@ WC (any write clears the whole register).
    * - 0x300
      - PERF_CYCLES
      - WC
-     - cycles since reset or the last write
+     - rising edges of ``clk`` since reset or the last write
    * - 0x304
      - PERF_QUADS
      - WC
@@ -626,8 +641,10 @@ event. When several events of one counter happen in the same cycle, in one
 unit or in several, the counter goes up by their number (four lines that hit
 in one sub-pass raise PERF_HITS by four). A write of any value to a WC counter
 clears it, and the events in the cycle of the write are counted after the
-clear, so the counter then reads their number. PERF_CYCLES reads 0 after its
-write.
+clear, so the counter then reads their number. PERF_CYCLES reads 0 in the
+cycle after the edge that samples its write and in the cycle after the last
+edge at which ``rst_n`` is sampled low, so the first read after reset returns
+at least 1.
 
 CTRL.ENABLE gates quad issue. While it is clear, request beats are still
 accepted into free warp slots and credits are still advertised, but no quad is
@@ -700,7 +717,8 @@ cycle as a pop of a full queue is kept.
      - shader warp id of the quad
    * - [19:17]
      - STATUS
-     - status of the quad's result
+     - status of the quad's result, and XLATE_FAULT in every FAULT_XLATE
+       record, parked or not
    * - [23:20]
      - PARK_SLOT
      - park slot, valid when PARKED is set
@@ -1755,9 +1773,9 @@ DATA_ERROR.
 Fault parking and replay
 ========================
 
-A faulted quad reaches result return in order. On the first faulted beat of a
-warp, if one of the 16 park slots is free and the warp has not been cancelled,
-the warp is parked in it:
+Faulted quads reach result return in order. When a faulted beat reaches it,
+if one of the 16 park slots is free and the warp has not been cancelled, the
+warp is parked in it:
 
 * the faulted beat's result is withheld and a parked fault record is made,
 * beats of the same warp that are already in flight behind it are dropped at
@@ -1774,7 +1792,10 @@ command is carried out once the warp has no beat in flight.
 
 * REPLAY releases the hold. The warp issues again from the faulted beat, each
   beat only once it has been accepted, and each replayed quad is looked up
-  afresh. A faulted line is a miss, so its translation is walked again. A warp
+  afresh. A faulted line in ERROR is a miss, so its translation is looked up
+  again. The lines of a walk that faulted stay PENDING until the miss table
+  closes them, one entry at a time, so a quad that looks one of them up before
+  then, a replayed quad included, shares the fault and is parked again. A warp
   that faults again is parked again, possibly in another slot.
 * CANCEL returns the faulted beat and every later beat of the warp, including
   beats that arrive later, as XLATE_FAULT with zero data and no record.
@@ -1819,8 +1840,9 @@ Wherever requests meet on one address or resource, the outcome is:
        the ERROR line still see its error. The ERROR way becomes INVALID when
        its reference count drains.
    * - two misses to one page
-     - The second waits for the first walk (compared on VA[47:12]) and issues
-       no walk.
+     - The second takes the first walk's answer, a fault included, as long as
+       that walk is outstanding or still answering its waiters (compared on
+       VA[47:12]), and issues no walk.
    * - two quads on one descriptor or sampler
      - One fetch. The quads behind it wait in order.
    * - fetches for different descriptors or samplers
