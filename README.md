@@ -163,7 +163,8 @@ end and times the netlist at the slow corner (WC) before placement, against
 the 3,125 ps clock. `syn/README.rst` gives the set-up. Each unit is
 synthesized on its own from the same config and SDC through its flat-port
 shell (`make synth SYNTH_TOP=<unit>`). Area is in square micrometres with the
-macros, slack in picoseconds, and a positive slack meets 320 MHz.
+macros, slack in picoseconds, and a positive slack meets 320 MHz. Every slack
+is against an ideal clock, because the SDC sets no clock uncertainty or derate.
 
 The whole block met 3,125 ps at WC before placement, by 454.7 ps with no
 failing endpoint, in a hierarchical run (`make synth SYNTH_HIERARCHICAL=1`)
@@ -246,12 +247,14 @@ The block is two million cells, too large to lay out whole here, so `make pnr`
 lays it out unit by unit: a unit of up to about 25,000 cells whole, a larger
 one as sub-modules with flat ports. Each run uses `syn/config.mk` and
 `syn/constraint.sdc`, the same files as `make synth`, routes to the end and
-times the final database with extracted parasitics at the slow (WC) and fast
-(BC) corners, with separate minimum and maximum delays on every port and no
-timing exception. `syn/pnr_report.py` (run by `make pnr` and `make
-pnr-report`) fails on a missing report or section, a line it cannot parse, an
-unrouted net, a router DRC violation, a negative slack, or timing that did not
-come from the routed design's extracted parasitics. `syn/pnr_corners.tcl`
+times the final database with extracted parasitics and the propagated clock at
+the slow (WC) and fast (BC) corners, with separate minimum and maximum delays
+on every port and no timing exception. Apart from the delays of its clock
+tree, every slack is against an ideal clock, as in synthesis.
+`syn/pnr_report.py` (run by `make pnr` and `make pnr-report`) fails on a
+missing report or section, a line it cannot parse, an unrouted net, a router
+DRC violation, a negative slack, or timing that did not come from the routed
+design's extracted parasitics. `syn/pnr_corners.tcl`
 stops when `6_final.spef` is missing or older than `6_final.odb`, rather than
 falling back to global-route estimates.
 
