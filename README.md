@@ -249,8 +249,9 @@ one as sub-modules with flat ports. Each run uses `syn/config.mk` and
 `syn/constraint.sdc`, the same files as `make synth`, routes to the end and
 times the final database with extracted parasitics and the propagated clock at
 the slow (WC) and fast (BC) corners, with separate minimum and maximum delays
-on every port and no timing exception. Apart from the delays of its clock
-tree, every slack is against an ideal clock, as in synthesis.
+on every port and no timing exception. The SDC sets no clock uncertainty or
+derate here either, so beyond the propagated delays of the clock tree every
+slack is against an ideal clock.
 `syn/pnr_report.py` (run by `make pnr` and `make pnr-report`) fails on a
 missing report or section, a line it cannot parse, an unrouted net, a router
 DRC violation, a negative slack, or timing that did not come from the routed
@@ -513,7 +514,7 @@ so CI runs them without failing on them. No test is listed there now.
 - Three readings of the BC6H text were settled by the Direct3D 11 decoder, which the specification names as matching. The block format table of the Khronos text leaves out the bit of the fourth blue endpoint at bit 76 in two modes and never places the 5-bit partition field (bits 77 to 81), a signed transformed endpoint is sign-extended again after it wraps, and an interpolated -1 gives +0.0 rather than the sign bit alone (the specification says so). The model, the second decoder and the RTL all follow Direct3D there, so a reading that all three share would not be caught by comparing them. Pillow's BC7 decoder gives alpha 255 for a reserved block where the specification gives 0, so reserved BC7 blocks are checked against the specification, not against Pillow.
 - A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
 - The whole block's gate-level test starts every flop and RAM word at zero, because from X it stops on an X that synthesis hid in the descriptor cache's level sum and that four-valued simulation cannot resolve (see Gate-level simulation). The reset check starts from X. Only one whole-block test runs on gates (three warps, 24 results), and no routed netlist of the block exists.
-- Layouts exist for 31 tops (see Layout). One tag bank meets the slow corner after routing by only 15.2 ps. Three tops are misses after two attempts. The front end's request RAM (`abt_fe_reqram`) stopped after clock tree synthesis in both attempts, when hold repair reached its cap of 100% hold buffers on input bits that feed its write code flops and RAM write data, with -316.7 ps and then, at 60% utilization on a smaller die, -124.7 ps of hold slack left, and no routing. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036) in its first attempt, and in its second, with 4 um macro halos at 25% utilization, it placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory (stopped at 23.9 GB at half of its first pass with 3,121 violations open), and no setting was found that clearly lowers the router's memory. The data store's read and check stages (`abt_data_check`) stopped at the 100% hold-buffer cap after clock tree synthesis with -124.3 ps of hold slack left on paths from input ports, and the second attempt's 200% cap is refused by the flow's repair (STA-0576), so no timing after routing exists for either. `abt_tag` and `abt_data` are covered only by the layouts of their parts listed under Layout.
+- Layouts exist for 31 tops (see Layout). One tag bank meets the slow corner after routing by only 15.2 ps, and the miss table's AR stage the fast corner's hold by 0.4 ps, both against a clock with no uncertainty or derate, so neither margin allows for clock jitter or on-chip variation. Three tops are misses after two attempts. The front end's request RAM (`abt_fe_reqram`) stopped after clock tree synthesis in both attempts, when hold repair reached its cap of 100% hold buffers on input bits that feed its write code flops and RAM write data, with -316.7 ps and then, at 60% utilization on a smaller die, -124.7 ps of hold slack left, and no routing. The whole footprint FIFO (`abt_fpfifo`, 52 macros) failed detailed placement (DPL-0036) in its first attempt, and in its second, with 4 um macro halos at 25% utilization, it placed every cell, finished clock tree synthesis and routed globally with no overflow (17.9% of the routing resource), but detailed routing grew past the machine's memory (stopped at 23.9 GB at half of its first pass with 3,121 violations open), and no setting was found that clearly lowers the router's memory. The data store's read and check stages (`abt_data_check`) stopped at the 100% hold-buffer cap after clock tree synthesis with -124.3 ps of hold slack left on paths from input ports, and the second attempt's 200% cap is refused by the flow's repair (STA-0576), so no timing after routing exists for either. `abt_tag` and `abt_data` are covered only by the layouts of their parts listed under Layout.
 - Some nets still fan out from logic or one flop to many loads, from `python3 syn/fanout.py <unit>` on generic gates: the front end's three-entry output FIFO in flops (read pointer 2,683 and 1,350 loads, three write enables of 1,333), the front end's `req_valid` (321) and `req_lane_mask` (257 per bit) inputs, the footprint FIFO side RAM's registered read row (1,584), and flop-driven data selects in the addressing unit (up to 753) and the cube front (513).
 - The isolated recovery figure, 594 cycles (`top:test_ecc:test_data_double_bit_fill`, and the same for a BC7 and a BC6H warp), is 6 cycles inside its 600-cycle target. It was 591 in release 1.0, and the three decoder stages that every format passes since BC6H and BC7 added three cycles. The registered line update added a cycle from a fill's last beat to READY, and the data store takes it back by reading a line whose READY is still in the miss table's output register, through a write-to-read bypass fed by per-bank fill registers (`unit:cache:fill_to_read` fails if the two cycles grow).
 - Proof limits (`formal/README.rst`): the front end's result order is proved to depth 18, which does not reach a result from a reused warp slot (that needs depth 24, and each step past 17 takes minutes), and its slot allocation and pick to depth 30. No front-end proof covers parks, replays or cancels, and the same-id rows are checked in simulation only. The miss table progress bound of 7,647 cycles holds only under the fair environment written in its harness (ready inputs held high, answers within 3 cycles, runs of at most 4 R beats, a gap after each table AR), and the close queue's distinctness and count are checked in simulation only, because their proof took 8 minutes. `tag_refcount.sby` reaches a fully locked set only through PENDING ways in its induction, and no cover trace shows one.
