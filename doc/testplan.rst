@@ -1339,7 +1339,7 @@ in ``SEED_RUNS``. One that ends without a results file gives
 ``top:<module>:results``, or ``top:<module>.seed<k>:results``.
 ``make gatesim`` prints its cases as ``gate:<module>:<test>``.
 
-The suite holds 492 cases, 235 at the top level and 257 in the unit benches,
+The suite holds 493 cases, 235 at the top level and 258 in the unit benches,
 67 of those the runs under reset seeds. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB
@@ -2553,6 +2553,12 @@ document, the index names that section.
        and a fill of the refetched slot in the first cycle after it end as on a
        fresh table, the refetch translating from the new page tables
      - Reset in mid-traffic
+   * - ``unit:miss:one_cycle_reset_handshakes``
+     - A reset sampled at one edge, in turn at an edge with an R beat, an AR,
+       an allocation, a refetch request, a translation request or answer, a
+       line update, a burst's last data store write or a held record. Requests
+       from the first cycle after it end as on a fresh table
+     - Clock and reset, Reset in mid-traffic
    * - ``unit:miss:fills``
      - Fills translate, issue one two-beat AR each and end READY
      - Memory port

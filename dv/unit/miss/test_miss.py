@@ -14,7 +14,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 LINE_PENDING = 1
 LINE_READY = 2
@@ -113,13 +113,7 @@ class Bench:
         dut = self.dut
         if clock:
             cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        for name in ("use_tlb", "mmu_req_ready", "mmu_rsp_valid", "mmu_rsp_id", "mmu_rsp_ppn",
-                     "mmu_rsp_page_size", "mmu_rsp_fault", "alloc_valid", "alloc_slot", "alloc_line_va", "refetch_valid", "refetch_slot",
-                     "refetch_line_va", "refetch_va_bad", "xlate_req_ready", "xlate_rsp_valid", "xlate_rsp_id",
-                     "xlate_rsp_ppn", "xlate_rsp_fault", "client_ar_valid", "client_ar_id",
-                     "client_ar_addr", "client_ar_len", "m_axi_arready", "m_axi_rvalid", "m_axi_rid",
-                     "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "fault_ready"):
-            getattr(dut, name).value = 0
+        self._idle_inputs()
         dut.rst_n.value = 0
         for _ in range(reset_cycles):
             await RisingEdge(dut.clk)
@@ -127,8 +121,22 @@ class Bench:
             if int(dut.m_axi_rready.value) or int(dut.m_axi_arvalid.value):
                 self.errors.append("AXI handshake signal high in reset")
         await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        self.take_over()
+
+    def take_over(self):
+        """Starts the models in the first cycle after a reset whose last edge has just passed."""
+        self._idle_inputs()
+        self.dut.rst_n.value = 1
         self.task = cocotb.start_soon(self._run())
+
+    def _idle_inputs(self):
+        for name in ("use_tlb", "mmu_req_ready", "mmu_rsp_valid", "mmu_rsp_id", "mmu_rsp_ppn",
+                     "mmu_rsp_page_size", "mmu_rsp_fault", "alloc_valid", "alloc_slot", "alloc_line_va", "refetch_valid", "refetch_slot",
+                     "refetch_line_va", "refetch_va_bad", "xlate_req_ready", "xlate_rsp_valid", "xlate_rsp_id",
+                     "xlate_rsp_ppn", "xlate_rsp_fault", "client_ar_valid", "client_ar_id",
+                     "client_ar_addr", "client_ar_len", "m_axi_arready", "m_axi_rvalid", "m_axi_rid",
+                     "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "fault_ready"):
+            getattr(self.dut, name).value = 0
 
     def stop(self):
         self.task.cancel()
@@ -584,6 +592,71 @@ async def refetch_reset_in_flight(dut):
         assert updates == [(slot, LINE_READY), (other, LINE_PENDING), (other, LINE_READY)], (state, updates)
         assert bench.events == {CNT_BUS_ERROR: 0, CNT_REFETCH: 1, CNT_META_ERROR: 0}, (state, bench.events)
         bench.check()
+
+
+def reset_traffic(bench, rng):
+    """Fills with translation faults and bus errors, records the fault manager takes slowly, and
+    two refetches of slots no fill uses."""
+    lines = random_lines(bench, rng, 24, pages=4, fault_pages=1)
+    for _, line_va in lines[:3]:
+        pa_line = bench.translate(line_va)
+        if pa_line is not None:
+            bench.bus_errors[pa_line] = (rng.getrandbits(1), RESP_SLVERR)
+    for slot, line_va in lines:
+        bench.allocate(slot, line_va)
+    spare = [slot for slot in range(256) if slot not in {s for s, _ in lines}]
+    for slot in rng.sample(spare, 2):
+        bench.refetch(slot, lines[-1][1])
+    bench.fault_ready_chance = 0.5
+    bench.axi_latency = (2, 30)
+
+
+@cocotb.test()
+async def one_cycle_reset_handshakes(dut):
+    """A reset sampled at one edge only, with a port in mid-transfer at that edge. The models drive
+    that edge as in normal traffic and start empty after it, so the bound checkers meet past values
+    from before the reset, and requests from the first cycle after the reset end as on a fresh
+    table. The edges carry a burst's last data store write, a line update, an R beat, an AR, an
+    allocation, a refetch request, a translation request and answer, and a record that the fault
+    manager has not taken."""
+    at_edge = (
+        ("burst's last write", lambda: int(dut.fill_valid.value) and int(dut.fill_half.value)),
+        ("line update", lambda: int(dut.update_valid.value)),
+        ("R beat", lambda: int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)),
+        ("AR", lambda: int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value)),
+        ("allocation", lambda: int(dut.alloc_valid.value) and int(dut.alloc_ready.value)),
+        ("refetch request", lambda: int(dut.refetch_valid.value) and int(dut.refetch_ready.value)),
+        ("translation request", lambda: int(dut.xlate_req_valid.value) and int(dut.xlate_req_ready.value)),
+        ("translation answer", lambda: int(dut.xlate_rsp_valid.value)),
+        ("held record", lambda: int(dut.fault_valid.value) and not int(dut.fault_ready.value)),
+    )
+    rng = random.Random(60)
+    bench = Bench(dut, seed=60)
+    reset_traffic(bench, rng)
+    await bench.start()
+    for point, (name, seen) in enumerate(at_edge):
+        for _ in range(2000):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if seen():
+                break
+        assert seen(), f"no edge with a {name} before the reset"
+        assert not bench.errors, bench.errors
+
+        # rst_n low at the next edge only, with the old models still driving it
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await RisingEdge(dut.clk)
+        bench.stop()
+        bench = Bench(dut, seed=61 + point)
+        reset_traffic(bench, rng)
+        bench.take_over()
+        await bench.settle()
+        assert bench.done_lines == 26, (name, bench.done_lines)
+        bench.check()
+
+        # Traffic for the next reset edge
+        reset_traffic(bench, rng)
 
 
 @cocotb.test()
