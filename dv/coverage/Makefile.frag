@@ -6,8 +6,9 @@ COVERAGE_JOBS ?=
 .PHONY: coverage
 
 # One run of the suite with coverage builds. The target fails on a failing test, a missing
-# figure or a figure below its target, after the report has been printed. The test count
-# is printed again as the last line, so that CI can read it.
+# figure, a figure below its target, a missed cover point or a design file that has no line
+# point and no exclusion, after the report has been printed. The test count is printed again
+# as the last line, so that CI can read it.
 coverage: $(VENV)
 	@start=$$(date +%s); mkdir -p $(COVERAGE_BUILD); \
 	$(PYTHON) dv/run.py --build $(COVERAGE_BUILD) --coverage $(if $(COVERAGE_JOBS),--jobs $(COVERAGE_JOBS)) \

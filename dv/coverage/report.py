@@ -75,12 +75,42 @@ def line_numbers(linescov):
     return lines
 
 
-def relative(path):
+def relative(path, design):
     resolved = Path(path).resolve()
     try:
         return str(resolved.relative_to(ROOT))
     except ValueError:
-        return str(path)
+        pass
+    # Data written in another checkout of the same sources
+    return next((name for name in design if str(resolved).endswith("/" + name)), str(path))
+
+
+def code_lines(name):
+    """Lines of a source file that hold more than blanks and comments."""
+    count = 0
+    in_block = False
+    for line in (ROOT / name).read_text().splitlines():
+        code = ""
+        while line:
+            if in_block:
+                end = line.find("*/")
+                if end < 0:
+                    break
+                line = line[end + 2 :]
+                in_block = False
+                continue
+            start = min((i for i in (line.find("//"), line.find("/*")) if i >= 0), default=-1)
+            if start < 0:
+                code += line
+                break
+            code += line[:start]
+            if line.startswith("//", start):
+                break
+            line = line[start + 2 :]
+            in_block = True
+        if code.strip():
+            count += 1
+    return count
 
 
 def read_coverage(path, design, exclusions):
@@ -94,7 +124,7 @@ def read_coverage(path, design, exclusions):
         if not text or text.startswith("#"):
             continue
         keys, count = parse_point(text, number)
-        name = relative(keys["f"])
+        name = relative(keys["f"], design)
         if name not in design:
             continue
         kind = keys["page"].split("/")[0]
@@ -168,13 +198,27 @@ def main():
         print(f"coverage report: {error}")
         return 1
 
+    # Design files that Verilator gave no line point, every code line counted as not hit
+    unmeasured = {}
+    for name in sorted(design):
+        if not name.endswith(".sv") or line_counts.get(name) or any(fnmatch.fnmatch(name, p) for p, _ in exclusions):
+            continue
+        try:
+            unmeasured[name] = code_lines(name)
+        except OSError as error:
+            print(f"coverage report: {error}")
+            return 1
+
     # Per file, worst first
     rows = []
-    for name in sorted(set(line_counts) | set(branches)):
-        lines = line_counts[name]
-        line_hit = sum(1 for count in lines.values() if count)
+    for name in sorted(set(line_counts) | set(branches) | set(unmeasured)):
         arms = branches[name]
         branch_hit = sum(1 for count in arms if count)
+        if name in unmeasured:
+            rows.append((0.0, name, 0, unmeasured[name], branch_hit, len(arms)))
+            continue
+        lines = line_counts[name]
+        line_hit = sum(1 for count in lines.values() if count)
         rows.append((floor_percent(line_hit, len(lines)), name, line_hit, len(lines), branch_hit, len(arms)))
     out.append(f"{'file':58} {'lines':>19} {'branches':>19}")
     for percent, name, line_hit, line_total, branch_hit, branch_total in sorted(rows):
@@ -185,10 +229,11 @@ def main():
     for pattern, count in sorted(excluded.items()):
         reason = next(r for p, r in exclusions if p == pattern)
         out.append(f"excluded {pattern}: {count} points ({reason})")
-    missing = sorted(name for name in design if name.endswith(".sv") and name not in line_counts and not any(
-        fnmatch.fnmatch(name, p) for p, _ in exclusions))
-    if missing:
-        out.append(f"design files without any line point: {', '.join(missing)}")
+    if unmeasured:
+        out.append(
+            f"design files without any line point, their {sum(unmeasured.values())} code lines counted as not hit: "
+            + ", ".join(unmeasured)
+        )
 
     line_hit = sum(row[2] for row in rows)
     line_total = sum(row[3] for row in rows)
@@ -201,6 +246,7 @@ def main():
     out.append("")
     out.append(f"cover points from {len(point_files)} files")
     groups = defaultdict(list)
+    missed_points = [name for name in totals if not totals[name]]
     for name in totals:
         groups[name.split("/")[0]].append(name)
     for group, names in groups.items():
@@ -230,6 +276,12 @@ def main():
         failed = True
     if branch_figure < args.branch_target:
         print(f"branch coverage {branch_figure:.2f}% is below its target of {args.branch_target}%")
+        failed = True
+    if missed_points:
+        print(f"{len(missed_points)} cover points missed: {' '.join(missed_points)}")
+        failed = True
+    if unmeasured:
+        print(f"{len(unmeasured)} design files without any line point and without an exclusion: {' '.join(unmeasured)}")
         failed = True
     return 1 if failed else 0
 
