@@ -226,9 +226,8 @@ def main():
         out.append(
             f"{name:58} {line_hit:5}/{line_total:<5} {percent:6.2f}% {branch_hit:5}/{branch_total:<5} {branch_percent:6.2f}%"
         )
-    for pattern, count in sorted(excluded.items()):
-        reason = next(r for p, r in exclusions if p == pattern)
-        out.append(f"excluded {pattern}: {count} points ({reason})")
+    for pattern, reason in exclusions:
+        out.append(f"excluded {pattern}: {excluded[pattern]} points ({reason})")
     if unmeasured:
         out.append(
             f"design files without any line point, their {sum(unmeasured.values())} code lines counted as not hit: "
