@@ -282,12 +282,21 @@ was reached, and we count each ``if`` arm, ``?:`` arm and case item as one
 branch. An ``if`` without an ``else`` still has an else arm, which counts as a
 branch but stands for no line. Points of every instance and every run of a
 file are added up. Figures are truncated, never rounded up. The target fails
-when a figure is below 90%, when the data is missing, or when a line of it
-does not parse.
+when a figure is below 90%, when a cover point of this plan has a count of 0,
+when a design file has no line point and no exclusion, when the data is
+missing, or when a line of it does not parse. A design file without a line
+point also counts in the line figure, with every line that holds code counted
+as not hit, so it cannot drop out of the figure. Every cover point is written
+to ``cover_points.json`` by every top-level simulation, with 0 when it was not
+hit, so a point that no test samples is still seen.
 
 Files left out of the figures are listed in ``dv/coverage/exclusions.txt``,
 each with its reason. The assertion checkers are left out because they are
-not part of the design.
+not part of the design. The interfaces and the packages of parameters, types
+and constant tables hold no statement. The top level, the data store and the
+data unit hold only instances, port connections and continuous assignments,
+which Verilator gives no line point. The two assignments of the data unit with
+logic in them are therefore not measured by line coverage.
 
 Fault corners
 =============

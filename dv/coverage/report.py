@@ -75,14 +75,12 @@ def line_numbers(linescov):
     return lines
 
 
-def relative(path, design):
+def relative(path):
     resolved = Path(path).resolve()
     try:
         return str(resolved.relative_to(ROOT))
     except ValueError:
-        pass
-    # Data written in another checkout of the same sources
-    return next((name for name in design if str(resolved).endswith("/" + name)), str(path))
+        return str(path)
 
 
 def code_lines(name):
@@ -124,7 +122,7 @@ def read_coverage(path, design, exclusions):
         if not text or text.startswith("#"):
             continue
         keys, count = parse_point(text, number)
-        name = relative(keys["f"], design)
+        name = relative(keys["f"])
         if name not in design:
             continue
         kind = keys["page"].split("/")[0]
