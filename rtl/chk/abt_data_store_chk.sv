@@ -34,9 +34,12 @@ module abt_data_store_chk
 
     assign same_row = fill_write[bank] && read_row[bank] == fill_row[bank];
 
-    // The bank's fill register holds the beat of the cycle before
+    // The bank's fill register holds the beat of the cycle before, except after a reset
+    // edge, which clears it
     a_fill_write :
-    assert property (@(posedge clk) disable iff (!rst_n) fill_write[bank] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> fill_write[bank] == $past(
         fill_valid && fill_half == BANK_HALF
     ));
     a_fill_row :
