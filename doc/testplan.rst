@@ -2261,6 +2261,11 @@ document, the index names that section.
        with a bus-error line and a faulting page match the bench's line model
        and leave no reference
      - Clock and reset
+   * - ``unit:cache:one_cycle_reset_on_fill_beat``
+     - One-cycle resets at an edge with a fill beat of either half on the data
+       store's fill port, then 40 random quads through the real miss table
+       match the bench's line model and leave no reference
+     - Clock and reset
 
 .. list-table:: Unit bench ``ctrl``
    :header-rows: 1

@@ -1402,3 +1402,43 @@ async def one_cycle_reset(dut):
     random_quads(bench, rng, pool, 80)
     await bench.run()
     finish(bench)
+
+
+async def reset_on_fill_beat(bench, half, limit=20000):
+    """Runs the bench until the miss table has a beat of the given half on the data store's fill
+    port for the coming edge, and resets the units at exactly that edge."""
+    dut = bench.dut
+    store = dut.u_data.u_store
+    for _ in range(limit):
+        await bench.run(cycles=1)
+        # The fill port is driven from the miss table's flops and already shows the coming beat
+        if int(store.fill_valid.value) and int(store.fill_half.value) == half:
+            break
+    else:
+        raise AssertionError("no fill beat of half %d in %d cycles" % (half, limit))
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+@cocotb.test()
+async def one_cycle_reset_on_fill_beat(dut):
+    """One-cycle resets at an edge with a fill beat on the data store's fill port, first of the
+    first half, then of the second. A new bench then sends traffic through the miss table from
+    the reset state."""
+    bench = await start(dut, 47, real_miss=True)
+    rng = random.Random(48)
+    for half in (0, 1):
+        pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(20)]
+        random_quads(bench, rng, pool, 30)
+        await reset_on_fill_beat(bench, half)
+        bench = CacheBench(dut, 49 + half, real_miss=True)
+        bench.reset_inputs()
+    pool = [(rng.randrange(4), rng.getrandbits(41)) for _ in range(20)]
+    bench.pass_rate = 0.8
+    random_quads(bench, rng, pool, 40)
+    await bench.run()
+    finish(bench)
+    dut._log.info("%d passes and %d line fills after the last reset, in %d cycles",
+                  len(bench.passes), len(bench.miss.allocs), bench.cycle)
+    assert bench.passes
