@@ -42,6 +42,8 @@ module abt_data_store_chk
     ) |-> fill_write[bank] == $past(
         fill_valid && fill_half == BANK_HALF
     ));
+    a_fill_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !fill_write[bank]);
     a_fill_row :
     assert property (@(posedge clk) disable iff (!rst_n)
         fill_write[bank] |-> fill_row[bank] == $past(
