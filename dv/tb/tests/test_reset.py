@@ -1,14 +1,15 @@
-"""Reset: output values in reset, reset in mid-traffic, and accesses in the first cycle after reset."""
+"""Reset: outputs in reset, reset in mid-traffic and after a fill beat, and accesses in the first cycle after reset."""
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, ReadOnly, RisingEdge
 
 from model.sample import SAMPLE_LOD
 from model.texture import RGBA8, Descriptor, Sampler
 from tmu_env.env import ID_VALUE, REG_CTRL, REG_DESC_COUNT, REG_ID, REG_PERF_QUADS, REG_STATUS, start_env
 from tmu_env.error_counts import check_error_counters
 from tmu_env.stimulus import run_quads, warp
+from tmu_env.timing import LINE_ID_LIMIT, reset_at
 
 RESET_OUTPUTS = (
     "req_credit", "res_valid", "res_warp_id", "res_beat", "res_lane_mask", "res_status", "res_data",
@@ -214,3 +215,115 @@ async def test_minimum_reset_mid_traffic(dut):
     records = await env.drain_faults()
     env.compare_records(records)
     await check_error_counters(env, {}, "after the one-cycle reset:")
+
+
+LINE_BEATS = ("first", "second")
+
+
+class FillBeatWatch:
+    """rst_n and the R beats of line fills as each rising edge samples them.
+
+    The ports are read in the read-only phase of the falling edge before the rising edge, so
+    a value written at that falling edge (as reset_at writes rst_n) is seen. A beat's place in
+    its line is counted per ARID from that ID's AR, so it comes from the ports alone.
+    """
+
+    def __init__(self, env, place):
+        self.env = env
+        self.place = place
+        self.armed = False
+        self.found = Event()
+        self.edge = None
+        self.beats = {}
+        self.low_edges = []
+        self.last_edge = None
+        self.counts = {}
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            edge = self.env.clock.now + 1
+            self.last_edge = edge
+            if dut.rst_n.value != 1:
+                self.low_edges.append(edge)
+                self.counts.clear()
+                continue
+
+            # R before AR, because a new burst can take its ID at the edge of the last beat
+            if dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1:
+                arid = int(dut.m_axi_rid.value)
+                if arid in self.counts:
+                    place = self.counts[arid]
+                    resp, last = int(dut.m_axi_rresp.value), int(dut.m_axi_rlast.value)
+                    self.beats[edge] = (arid, place, resp, last)
+                    self.counts[arid] += 1
+                    if last:
+                        del self.counts[arid]
+                    if self.armed and self.edge is None and place == self.place and resp == 0:
+                        self.edge = edge
+                        self.found.set()
+            if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
+                arid = int(dut.m_axi_arid.value)
+                if arid < LINE_ID_LIMIT:
+                    self.counts[arid] = 0
+
+
+@cocotb.test()
+@cocotb.parametrize(beat=LINE_BEATS)
+async def test_reset_after_fill_beat(dut, beat):
+    """A one-cycle reset at the edge after the first or second R beat of a line fill is taken, then
+    traffic from the reset state against the model."""
+    place = LINE_BEATS.index(beat)
+    rng = random.Random(55 + place)
+    textures = [Descriptor(fmt=RGBA8, width=512, height=256)]
+    env = await start_env(dut, textures, [Sampler()], seed=55 + place, latency=40, walk_latency=30)
+    watch = FillBeatWatch(env, place)
+    earlier = traffic(rng, 160, 0)
+    for start in range(0, len(earlier), 8):
+        env.send_warp(warp(start // 8, earlier[start : start + 8]))
+
+    # fills in flight and results coming back
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+        if env.memory.line_fills_pending() >= 4 and env.monitor.results:
+            break
+    else:
+        raise AssertionError(f"{env.memory.line_fills_pending()} fills outstanding and "
+                             f"{len(env.monitor.results)} results before the reset")
+
+    # rst_n low at the edge after the one that takes the chosen beat
+    watch.armed = True
+    await First(watch.found.wait(), ClockCycles(dut.clk, 2000))
+    assert watch.edge is not None, f"no {beat} beat of a line fill taken within 2000 cycles"
+    taken = watch.edge
+    fills, beats = env.memory.line_fills_pending(), env.scoreboard.outstanding
+    await reset_at(env, taken + 1, cycles=1)
+
+    arid, seen_place, resp, last = watch.beats[taken]
+    assert (seen_place, resp, last) == (place, 0, place), (
+        f"beat at edge {taken}: ARID {arid:#x}, place {seen_place}, RRESP {resp}, RLAST {last}")
+    assert watch.low_edges == [taken + 1] and watch.last_edge >= taken + 2, (
+        f"rst_n low at edges {watch.low_edges}, beat taken at edge {taken}")
+    dut._log.info(f"{beat} beat of ARID {arid:#x} taken at edge {taken}, rst_n low at edge {taken + 1} alone, "
+                  f"with {fills} fills and {beats} request beats outstanding")
+
+    # registers and tables from the reset state
+    assert (await env.read(REG_CTRL)) == 0
+    assert (await env.read(REG_DESC_COUNT)) == 0
+    await env.start_tables(enable=False)
+    await env.set_counts(1, 1)
+    await env.write(REG_CTRL, 1)
+
+    # the lines in flight at the reset, and new ones
+    await run_quads(env, earlier[:64] + traffic(rng, 64, 0), first_warp_id=8)
+    from test_smoke import check_credit_window
+
+    check_credit_window(env.credit_edges)
+    await env.finish()
+    records = await env.drain_faults()
+    env.compare_records(records)
+    await check_error_counters(env, {}, f"after the reset at the {beat} beat:")
+    assert watch.low_edges == [taken + 1], f"rst_n low at edges {watch.low_edges}"
