@@ -420,6 +420,11 @@ counter and every result.
        APB read in the first cycle after it and a warp sent on the first
        request credit, then every result against the model
      - ``top:test_reset:test_minimum_reset_mid_traffic``
+   * - a one-cycle reset at the edge after the one that takes the first or
+       the second R beat of a line fill (its place counted per ARID from the
+       AR at the ports), then the same lines and new ones from the reset state
+     - ``top:test_reset:test_reset_after_fill_beat/beat=first``,
+       ``top:test_reset:test_reset_after_fill_beat/beat=second``
 
 Line state updates at the end of a fill
 =======================================
@@ -1339,7 +1344,7 @@ in ``SEED_RUNS``. One that ends without a results file gives
 ``top:<module>:results``, or ``top:<module>.seed<k>:results``.
 ``make gatesim`` prints its cases as ``gate:<module>:<test>``.
 
-The suite holds 492 cases, 235 at the top level and 257 in the unit benches,
+The suite holds 494 cases, 237 at the top level and 257 in the unit benches,
 67 of those the runs under reset seeds. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB
@@ -1899,6 +1904,10 @@ document, the index names that section.
      - A request beat in the cycle after the first request credit
      - Clock and reset, Credits
    * - ``top:test_reset:test_minimum_reset_mid_traffic``
+     - See Limits and refetch causes
+     - Clock and reset, Reset in mid-traffic
+   * - ``top:test_reset:test_reset_after_fill_beat/beat=first``,
+       ``top:test_reset:test_reset_after_fill_beat/beat=second``
      - See Limits and refetch causes
      - Clock and reset, Reset in mid-traffic
    * - ``top:test_review:test_border_back_to_back``
