@@ -37,8 +37,11 @@ module abt_regs_chk
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> (!pready && !pslverr && (prdata == '0)));
   a_ready_out_of_reset :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> pready);
+  // An access set up in reset waits for pready, which rises one edge after reset
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) (psel && penable && pready) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n, 2
+  ) && psel && penable && pready) |-> $past(
       psel && !penable
   ));
   a_slverr_access :

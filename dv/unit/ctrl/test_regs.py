@@ -446,3 +446,36 @@ async def counter_clear_meets_event(dut):
         await write_in_event_cycle(dut, PERF_BASE + 4 * index, dut.perf_event,
                                    events({index: index}, per_unit=PERF_COUNTERS))
         assert await apb.read(PERF_BASE + 4 * index) == index, f"performance counter {index} written in an event cycle"
+
+
+@cocotb.test()
+async def access_across_one_cycle_reset(dut):
+    """A read set up at a one-cycle reset waits for pready, reads the reset value, and traffic goes on."""
+    apb = await setup(dut)
+    await apb.write(CTRL, 1)
+    await apb.write(IRQ_ENABLE, 0x3)
+    assert await apb.read(CTRL) == 1
+
+    # The reset edge samples the setup phase
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    dut.paddr.value = CTRL
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.penable.value = 1
+    assert int(dut.pready.value) == 0, "pready must be low after the reset edge"
+    await FallingEdge(dut.clk)
+    assert int(dut.pready.value) == 1, "pready must be high in the first cycle after reset"
+    assert int(dut.prdata.value) == 0 and int(dut.pslverr.value) == 0, "CTRL must read its reset value"
+    await FallingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+
+    for offset, mask in RW_FIELDS.items():
+        assert await apb.read(offset) == 0, f"offset {offset:#05x} must read its reset value"
+        await apb.write(offset, MASK32)
+        assert await apb.read(offset) == mask
+    assert await apb.read(ID) == BLOCK_ID
