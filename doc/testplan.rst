@@ -2353,6 +2353,10 @@ document, the index names that section.
    * - ``unit:ctrl:counter_clear_meets_event``
      - A counter cleared in the cycle of its events reads their number
      - Control port and registers
+   * - ``unit:ctrl:access_across_one_cycle_reset``
+     - A read set up at a one-cycle reset waits one cycle for PREADY, reads
+       the reset value of CTRL, and later accesses read and write normally
+     - Clock and reset, Control port and registers
    * - ``unit:ctrl:inv_busy_per_bit``
      - Each INVALIDATE bit alone sets STATUS.INV_BUSY
      - Control port and registers
