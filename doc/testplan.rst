@@ -1353,7 +1353,7 @@ in ``SEED_RUNS``. One that ends without a results file gives
 ``top:<module>:results``, or ``top:<module>.seed<k>:results``.
 ``make gatesim`` prints its cases as ``gate:<module>:<test>``.
 
-The suite holds 496 cases, 237 at the top level and 259 in the unit benches,
+The suite holds 497 cases, 237 at the top level and 260 in the unit benches,
 67 of those the runs under reset seeds. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB

@@ -60,7 +60,7 @@ NumPy). The top-level testbench is built from pyuvm classes (`doc/testplan.rst`)
 | `make lint` | Verible format check, then Verilator `-Wall` and slang on the design, with and without the checkers |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit bench and top-level test, one PASS or FAIL line per case, then the count of unexpected failures and the line `N passed, N failed` |
-| `make coverage` | the same suite built with line coverage, then the line, branch and cover point report; ends with the test count |
+| `make coverage` | the same suite built with line coverage, then the line, branch and cover point report; fails on a figure below 90%, a cover point with no hit, or a design file with no line point and no exclusion; ends with the test count |
 | `make formal` | the SymbiYosys proofs of `formal/`, each also present as SVA in a bound checker |
 | `make mutants` | applies the deliberate test bugs of `dv/mutants/mutants.md` to copies and runs their tests |
 | `make format` | runs `verible-verilog-format` over every hand-written RTL and checker file |
