@@ -510,6 +510,7 @@ yet built, with its reason. Failing tests are also in `dv/known_failures.txt`,
 so CI runs them without failing on them. No test is listed there now.
 
 - The BC6H and BC7 feature is not closed. The whole block has not been synthesized with the decoders (`make synth`, about 2 hours 20 minutes with the machine alone), and no gate-level run but decode's reset check has used a netlist with the decoders. Decode alone meets 3,125 ps with them (+878.8 ps) and its texel unit routes clean at both corners.
+- The coverage figures leave out, each with its reason in `dv/coverage/exclusions.txt`, the checkers, the interfaces, the packages of parameters, types and constant tables, and three files of instances and continuous assignments (the top level, the data store and the data unit). Verilator gives a continuous assignment no line point, so the two assignments of the data unit with logic in them (`refetch_wait` and `release_valid`) are not measured by line coverage.
 - Line and branch coverage of the new decode files is below the suite's figure: the BC6H and BC7 tables package 31.6% of lines, the texel unit 81.0% of lines and 67.5% of branches, the BC6H decoder 89.8% and 60.3%. The points left are `return` lines inside functions (the mode table and unquantization of the BC6H decoder, the table look-ups, and the BC1 to BC5 palettes of the texel unit), which the cases of every mode and format do reach, as the decoder bench's checks against the model show. Verilator gave them no count, and why has not been traced.
 - Three readings of the BC6H text were settled by the Direct3D 11 decoder, which the specification names as matching. The block format table of the Khronos text leaves out the bit of the fourth blue endpoint at bit 76 in two modes and never places the 5-bit partition field (bits 77 to 81), a signed transformed endpoint is sign-extended again after it wraps, and an interpolated -1 gives +0.0 rather than the sign bit alone (the specification says so). The model, the second decoder and the RTL all follow Direct3D there, so a reading that all three share would not be caught by comparing them. Pillow's BC7 decoder gives alpha 255 for a reserved block where the specification gives 0, so reserved BC7 blocks are checked against the specification, not against Pillow.
 - A refetch's closing ERROR, and any fill close behind it in the miss table's held close register, leaves that register only in a cycle that does not follow an R handshake, so it waits for as long as R beats arrive back to back. The refetch entry is not ready during that wait. That is the price of taking the entry's ready from a flop, and it fixes the held-close case of the tag pipeline model (a second refetch of a line taken while the first refetch's ERROR still waited, DR-29), which `top:test_refetch_timing:test_second_refetch_ahead_of_held_close` and `top:test_refetch_xlate:test_second_refetch_ahead_of_held_xlate_close` (the same case through a translation fault) now check. Under a long run of back-to-back R beats with a refetch closing in it, the next refetch's AR comes that much later. No test measures the longest such wait.
