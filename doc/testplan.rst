@@ -178,7 +178,7 @@ the last act of a test is counted.
      - ``invalidate``, ``credits``
    * - ``test_counter_limits``, ``test_refetch``, ``test_head_check``
      - ``counter``, ``inject`` (data-store, state and tag errors)
-   * - ``test_reset``
+   * - ``test_reset``, ``test_reset_points``
      - ``reset``, ``credits``
    * - ``test_update_window``
      - ``invalidate``, ``reset``, ``inject`` (bus errors and walk faults),
@@ -1311,6 +1311,100 @@ reset, which the block must not rely on either.
        and pages that were in flight at the reset
      - ``top:test_first_use:test_busy_reset_first_cycle_ports``
 
+One-cycle resets at port events
+===============================
+
+The specification allows a reset of one cycle at any edge, with traffic in
+flight. It is the hardest reset for the bound checkers, because at the first
+edge after it a ``$past`` reaches the reset edge, where the flops still showed
+their values from before the reset. ``test_reset_points`` places one-cycle
+resets at chosen edges around events at the ports. A watcher reads the ports at
+every falling edge, so it sees the values that the next rising edge samples,
+and drives ``rst_n`` low either for that edge, where the event is then not
+taken, or for the edge after it. Each point takes its event at an occurrence
+drawn from the seed, so that the resets find the pipelines in different
+states.
+
+Before each reset the test sends mixed warps: 16x anisotropic trilinear and
+bilinear quads of a 256x256 RGBA8 texture with nine levels, quads of an RGBA16F
+cube, of a BC7 texture and of a BC1 array, quads of lines whose fills end in
+SLVERR or DECERR, quads of pages that fault, and quads that the descriptor
+cache rejects (reserved op, index, and invalid or failing descriptors and
+samplers). Warps that fault park and stay parked, so parks are in flight at
+the reset too. A point whose event is rare gets a larger share of the quads
+that cause it. The latencies, ready rates and credit rate of the port models
+are drawn from the test's fixed seed.
+
+After each reset the test does what software does after any reset, and then
+checks the block from its reset state:
+
+* the control, status, table, interrupt, fault queue and park registers and
+  the performance counters other than PERF_CYCLES must read their reset
+  values, ``irq`` must be low, every error counter must read zero, and the 32
+  request credits must come on consecutive cycles, the first no later than the
+  fourth cycle,
+* the tables and counts are written again, and every interrupt source is
+  enabled, so that ``irq`` is in use when the next reset comes,
+* the last three warps sent before the reset are sent again, so the lines and
+  pages in flight at the reset are fetched and walked again. A warp with two
+  failing lines and a rejected quad follows, then a warp whose beat 2 faults
+  and parks, and two warps of new quads. The parked warp is replayed after its
+  pages are mapped, or cancelled, in turn from point to point,
+* every result is compared with the model. The fault records are compared unit
+  by unit with the model's, one LINE_BUS record per failing fill and the one
+  parked record. BUS_ERROR, XLATE_FAULT and DESC_ERROR must equal the failing
+  bursts, faulting walks and DESC_ERROR results since the reset, the other
+  error counters must read zero, and PERF_QUADS and PERF_RBEATS must equal the
+  results and R beats since the reset. STATUS must read IDLE at the end.
+
+The next point starts from that state, so the points of one test follow each
+other in one simulation. A checker that fires stops the simulation, and with
+it the test.
+
+.. list-table:: One-cycle reset tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Resets
+   * - ``top:test_reset_points:test_reset_at_fill_beats``
+     - At the first and the last R beat of a line fill, and at a beat and the
+       last beat of a fill that ends in SLVERR or DECERR, each at the beat's
+       edge and the edge after it.
+   * - ``top:test_reset_points:test_reset_at_memory_events``
+     - The same two edges of an AR handshake, of the AR and both beats of the
+       refetch that follows a double-bit error in every copy of a resident
+       line, and of R beats of descriptor and sampler fetches, good and
+       failing. The descriptor cache is invalidated first, so that the
+       fetches come.
+   * - ``top:test_reset_points:test_reset_at_port_events``
+     - The same two edges of a walk request handshake, a walk response, a
+       faulting walk response, a ``res_credit`` pulse, a request beat (any
+       beat and beat 0), a result beat (any beat and beat 7) and a
+       ``req_credit`` pulse.
+   * - ``top:test_reset_points:test_reset_at_register_accesses``
+     - The access edge of an APB access and the edge after it, for a write of
+       CTRL.ENABLE while issue is stopped, a write clearing it in traffic, an
+       INVALIDATE of all three bits, PARK_CMD REPLAY and CANCEL of a parked
+       warp, FAULTQ_POP with records queued, and reads of ID and PERF_QUADS.
+       The access is ignored at its own edge and undone at the edge after, so
+       the registers read their reset values. The read of ID must return the
+       ID.
+   * - ``top:test_reset_points:test_reset_at_access_setup``
+     - The same accesses with the reset at their setup edge. The access phase
+       then waits through the reset cycle with PREADY low and completes in the
+       first cycle after reset, so it acts on the reset state. CTRL must read
+       1 after the write of CTRL.ENABLE, the invalidate must run to its end,
+       and PERF_QUADS must read zero.
+   * - ``top:test_reset_points:test_reset_during_reset_credits``
+     - A reset at the edge after a fill's last beat, then a second one-cycle
+       reset at the 1st, 2nd, 10th or 32nd request credit that follows, at its
+       edge or the edge after. Then two one-cycle resets two and three edges
+       apart, the first after a fill's last beat, a walk response or a result
+       beat.
+   * - ``top:test_reset_points:test_reset_at_random_edges``
+     - Twelve resets at random edges, 20 to 1,500 cycles into mixed traffic.
+
 Test names and the test index
 =============================
 
@@ -1339,7 +1433,7 @@ in ``SEED_RUNS``. One that ends without a results file gives
 ``top:<module>:results``, or ``top:<module>.seed<k>:results``.
 ``make gatesim`` prints its cases as ``gate:<module>:<test>``.
 
-The suite holds 492 cases, 235 at the top level and 257 in the unit benches,
+The suite holds 499 cases, 242 at the top level and 257 in the unit benches,
 67 of those the runs under reset seeds. ``make gatesim`` runs
 ``gate:test_gate_bilinear:test_bilinear_rgba8_misses`` on the whole-block
 netlist, and on the netlists of three units seven cases of the micro-TLB
@@ -1900,6 +1994,27 @@ document, the index names that section.
      - Clock and reset, Credits
    * - ``top:test_reset:test_minimum_reset_mid_traffic``
      - See Limits and refetch causes
+     - Clock and reset, Reset in mid-traffic
+   * - ``top:test_reset_points:test_reset_at_fill_beats``
+     - See One-cycle resets at port events
+     - Clock and reset, Memory port, Reset in mid-traffic
+   * - ``top:test_reset_points:test_reset_at_memory_events``
+     - See One-cycle resets at port events
+     - Clock and reset, Memory port, Data store errors, Reset in mid-traffic
+   * - ``top:test_reset_points:test_reset_at_port_events``
+     - See One-cycle resets at port events
+     - Clock and reset, MMU port, Credits, Reset in mid-traffic
+   * - ``top:test_reset_points:test_reset_at_register_accesses``
+     - See One-cycle resets at port events
+     - Clock and reset, Control port and registers, Fault parking and replay
+   * - ``top:test_reset_points:test_reset_at_access_setup``
+     - See One-cycle resets at port events
+     - Clock and reset, Control port and registers
+   * - ``top:test_reset_points:test_reset_during_reset_credits``
+     - See One-cycle resets at port events
+     - Clock and reset, Credits
+   * - ``top:test_reset_points:test_reset_at_random_edges``
+     - See One-cycle resets at port events
      - Clock and reset, Reset in mid-traffic
    * - ``top:test_review:test_border_back_to_back``
      - CLAMP_TO_BORDER quads on samplers of different border colours,
