@@ -76,6 +76,13 @@ MEASURED_SECONDS = {
     "top:test_parity.test_tag_parity": 19,
     "top:test_parity.test_state_parity_at_head": 19,
     "top:test_reset": 15,
+    "top:test_reset_points.test_reset_at_port_events": 33,
+    "top:test_reset_points.test_reset_at_random_edges": 27,
+    "top:test_reset_points.test_reset_at_register_accesses": 26,
+    "top:test_reset_points.test_reset_at_memory_events": 25,
+    "top:test_reset_points.test_reset_during_reset_credits": 21,
+    "top:test_reset_points.test_reset_at_access_setup": 15,
+    "top:test_reset_points.test_reset_at_fill_beats": 14,
     "top:test_memory.test_out_of_order_fills": 14,
     "top:test_perf.test_miss_latency": 14,
     "top:test_model_cases.test_cancel_before_park_applied": 14,
@@ -96,7 +103,7 @@ MEASURED_SECONDS = {
 # Modules run as one simulation per test function, because one module would be the longest job or
 # because each of its cases must start from the random values of power-on
 SPLIT_MODULES = ("test_ecc_rate", "test_first_use", "test_memory", "test_model_cases", "test_parity", "test_perf",
-                 "test_refetch_timing", "test_soak", "test_update_window")
+                 "test_refetch_timing", "test_reset_points", "test_soak", "test_update_window")
 # Modules run as several simulations on different seeds, so that the unreset flops start from
 # other values. Simulation k of a module runs on the run's seed plus k and is named seed<k>.
 SEED_RUNS = {"test_first_use": 2, "test_idle_inputs": 4}
