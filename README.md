@@ -138,8 +138,8 @@ Coverage and proofs:
 
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| RTL line coverage over the whole suite, checkers excluded | 90% | 96.95% | make coverage |
-| RTL branch coverage over the whole suite, checkers excluded | 90% | 95.19% | make coverage |
+| RTL line coverage over the whole suite, with the exclusions of `dv/coverage/exclusions.txt` | 90% | 96.95% | make coverage |
+| RTL branch coverage over the whole suite, with the exclusions of `dv/coverage/exclusions.txt` | 90% | 95.19% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 351 format by filter by address mode by view bins and the 179 BC7 and BC6H decode points | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
 | Murphi models, each within five minutes | pass | all six runs pass: line protocol 1,221,828 states in 11 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 122 s; two errors with the refetch's lost request word, 447,883 states in 89 s; a texel cache invalidate, 688,210 states in 104 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 75 s; three errors with the refetch entry's ready held while its own close waits (the held-close case), 2 sub-passes, 112,028 states in 24 s. The machine's load average was between 3 and 10 | make model |
