@@ -4,6 +4,7 @@ import argparse
 import fnmatch
 import json
 import math
+import re
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -85,30 +86,9 @@ def relative(path):
 
 def code_lines(name):
     """Lines of a source file that hold more than blanks and comments."""
-    count = 0
-    in_block = False
-    for line in (ROOT / name).read_text().splitlines():
-        code = ""
-        while line:
-            if in_block:
-                end = line.find("*/")
-                if end < 0:
-                    break
-                line = line[end + 2 :]
-                in_block = False
-                continue
-            start = min((i for i in (line.find("//"), line.find("/*")) if i >= 0), default=-1)
-            if start < 0:
-                code += line
-                break
-            code += line[:start]
-            if line.startswith("//", start):
-                break
-            line = line[start + 2 :]
-            in_block = True
-        if code.strip():
-            count += 1
-    return count
+    # Block comments keep their line breaks, so the lines around them keep their numbers
+    text = re.sub(r"/\*.*?\*/", lambda match: "\n" * match.group().count("\n"), (ROOT / name).read_text(), flags=re.S)
+    return sum(1 for line in text.splitlines() if line.split("//", 1)[0].strip())
 
 
 def read_coverage(path, design, exclusions):
