@@ -80,10 +80,10 @@ line reaches, and a mutant row first runs the case that killed it in the
 table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
-on the machine's eight cores beside a unit synthesis run, the whole of
-`.ci/run` took 20 minutes (1,220 s wall) on this version with its 492 cases,
-12 of them in the coverage run. Release 1.0, with 460 cases, took 41 minutes
-(2,457 s wall) while a layout ran beside it.
+on the machine's eight cores with nothing else running, the whole of
+`.ci/run` took 15 minutes (890 s wall) on this version with its 504 cases.
+Release 1.0, with 460 cases, took 41 minutes (2,457 s wall) while a layout ran
+beside it.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
 failed, but it does not fail CI. Every other failure does.
 
@@ -139,7 +139,7 @@ Coverage and proofs:
 | Figure | Target | Measured | Source |
 |---|---|---|---|
 | RTL line coverage over the whole suite, with the exclusions of `dv/coverage/exclusions.txt` | 90% | 96.95% | make coverage |
-| RTL branch coverage over the whole suite, with the exclusions of `dv/coverage/exclusions.txt` | 90% | 95.19% | make coverage |
+| RTL branch coverage over the whole suite, with the exclusions of `dv/coverage/exclusions.txt` | 90% | 95.23% | make coverage |
 | Functional cover points of `doc/testplan.rst` | all hit | all hit, including the 351 format by filter by address mode by view bins and the 179 BC7 and BC6H decode points | make coverage |
 | SymbiYosys proofs | pass | 10 of 10 pass: 8 full (result return, footprint FIFO, miss table with its bus close queue, miss table progress within 7,647 cycles under a fair environment, data-store head, tag bank, tag stage with two tags in one set, front-end credits) and 2 bounded (front-end slot allocation and pick to depth 30, result order to depth 18) | make formal |
 | Murphi models, each within five minutes | pass | all six runs pass: line protocol 1,221,828 states in 11 s; tag pipeline with the miss table's held PENDING and close registers, the refetch watch and the idle flag, 5 sub-passes and one error, 1,648,521 states in 122 s; two errors with the refetch's lost request word, 447,883 states in 89 s; a texel cache invalidate, 688,210 states in 104 s; a sub-pass that allocates and waits while its PENDING line's state flips, 287,360 states in 75 s; three errors with the refetch entry's ready held while its own close waits (the held-close case), 2 sub-passes, 112,028 states in 24 s. The machine's load average was between 3 and 10 | make model |
@@ -489,7 +489,7 @@ verifier (design review, DR-30 to DR-32). What was run on this version:
 | Check | Make target | Result |
 |---|---|---|
 | Lint, elaboration, proofs | `make lint`, `make elab`, `make formal` | pass, 10 of 10 proofs |
-| Unit benches and top-level tests | `make coverage` | 492 passed, 0 failed, none listed as known failures; 96.95% of lines, 95.19% of branches, every cover point hit |
+| Unit benches and top-level tests | `make coverage` | 504 passed, 0 failed, none listed as known failures; 96.95% of lines, 95.23% of branches, every cover point hit |
 | Decoder bench, model cross-checks | `make test` (`unit:bptc`) | 19 cases: every BC7 mode, partition shape, rotation and index selection, every BC6H mode in both signednesses, both -Inf blocks and the reserved modes, against the model; the model against Pillow (BC7) and the second decoder (BC6H) |
 | Top-level BC6H and BC7 tests | `make test` (`top:test_bptc`) | 2D, array and cube views, nearest, bilinear, trilinear and 16x anisotropic filtering, border and mirror, BC7 with sRGB, both BC6H formats, reserved blocks, both -Inf blocks and the descriptor rules, against the model |
 | Throughput and recovery | `make test` | BC7 and BC6H_SF16 bilinear 0.961 quads per clock; isolated recovery 594 cycles for RGBA8, BC7 and BC6H (see Measured results) |
