@@ -562,34 +562,18 @@ class World:
 
     async def access_with_reset(self, address, write, value, offset):
         """One APB access with rst_n low at its setup edge (-1), its access edge (0) or offset edges after it."""
-        env, dut = self.env, self.dut
-        async with env.apb_lock:
-            await env.apb.wait()
-            env.apb.hold = True
-            await ClockCycles(dut.clk, 2)
-            dut.psel.value = 1
-            dut.penable.value = 0
-            dut.pwrite.value = int(write)
-            dut.paddr.value = address
-            dut.pwdata.value = value
-            if offset == -1:
-                resetting = cocotb.start_soon(self.reset())
-            await RisingEdge(dut.clk)
-            dut.penable.value = 1
-            if offset == 0:
-                resetting = cocotb.start_soon(self.reset())
-            while True:
-                await RisingEdge(dut.clk)
-                if dut.pready.value == 1:
-                    break
-            data, error = int(dut.prdata.value), int(dut.pslverr.value)
-            dut.psel.value = 0
-            dut.penable.value = 0
-            dut.pwrite.value = 0
+        resets = []
+        phase_of_reset = {-1: "setup", 0: "access"}.get(offset)
+
+        def on_phase(phase):
+            if phase == phase_of_reset:
+                resets.append(cocotb.start_soon(self.reset()))
+
+        async with self.env.apb_lock:
+            data, error = await self.env.access(address, write, value, on_phase)
             if offset >= 1:
-                resetting = cocotb.start_soon(self.reset(after=offset - 1))
-            env.apb.hold = False
-        await resetting
+                resets.append(cocotb.start_soon(self.reset(after=offset - 1)))
+        await resets[0]
         return data, error
 
     async def wait_for(self, address, mask, clear=False, limit=20000):

@@ -201,8 +201,11 @@ class TmuEnv(uvm_env):
         async with self.apb_lock:
             await self.apb.write(address, value, error_expected=error)
 
-    async def access(self, address, write=False, value=0):
-        """One APB access driven here, returning (prdata, pslverr) of its access phase."""
+    async def access(self, address, write=False, value=0, on_phase=None):
+        """One APB access driven here, returning (prdata, pslverr) of its access phase.
+
+        on_phase, when given, is called with "setup" and then "access" as each phase is driven.
+        """
         await self.apb.wait()
         self.apb.hold = True
         # the APB master deasserts psel on the edge after it reports idle
@@ -213,8 +216,12 @@ class TmuEnv(uvm_env):
         dut.pwrite.value = int(write)
         dut.paddr.value = address
         dut.pwdata.value = value
+        if on_phase:
+            on_phase("setup")
         await RisingEdge(dut.clk)
         dut.penable.value = 1
+        if on_phase:
+            on_phase("access")
         while True:
             await RisingEdge(dut.clk)
             if dut.pready.value == 1:
