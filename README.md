@@ -81,7 +81,7 @@ table. The top-level model's generated code is compiled at `-O1`, because at
 Verilator's default `-Os` one file of input logic alone took about five
 minutes of compile time. On a clean clone with an empty HOME and `CI=true`,
 on the machine's eight cores with nothing else running, the whole of
-`.ci/run` took 15 minutes (890 s wall) on this version with its 504 cases.
+`.ci/run` took 16 minutes (939 s wall) on this version with its 504 cases.
 Release 1.0, with 460 cases, took 41 minutes (2,457 s wall) while a layout ran
 beside it.
 A test that is listed in `dv/known_failures.txt` still runs and is counted as
