@@ -201,7 +201,7 @@ async def test_permission_fault(dut):
         assert valid >> slot & 1, f"record names park slot {slot}, PARK_VALID {valid:#x}"
         info = await env.read(park_info(slot))
         assert info >> 31 and (info >> 5) & 0x3F == warp_id and (info >> 11) & 7 == fault_beat, f"PARK_INFO {info:#x}"
-        address = (await env.read(park_info(slot) + 4)) | ((await env.read(park_info(slot) + 8)) << 32)
+        address = await env.read_park_address(slot)
         assert address == warps[warp_id][1], f"PARK_ADDR {address:#x}, expected {warps[warp_id][1]:#x}"
         results = [r.beat for r in env.monitor.results if r.warp_id == warp_id]
         assert results == list(range(fault_beat)), f"warp {warp_id} returned beats {results} before its command"

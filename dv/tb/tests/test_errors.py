@@ -242,7 +242,7 @@ async def test_translation_fault_replay(dut):
     expected = Record(FAULT_XLATE, XLATE_FAULT, 3, 9, prediction.record.address, 0, parked=True, candidates=prediction.record.candidates)
     env.compare_records(record, [expected])
     assert record[0].park_slot == slot
-    address = (await env.read(park_info(slot) + 4)) | ((await env.read(park_info(slot) + 8)) << 32)
+    address = await env.read_park_address(slot)
     assert address in expected.candidates, f"PARK_ADDR {address:#x}"
     env.mmu.pages.update(saved)
     await env.write(REG_PARK_CMD, slot | (PARK_REPLAY << 4))

@@ -138,7 +138,7 @@ async def park_table(env):
         assert bool(info >> 31) == bool((valid >> slot) & 1), f"PARK_INFO {slot} {info:#x}, PARK_VALID {valid:#x}"
         if not info >> 31:
             continue
-        address = (await env.read(park_info(slot) + 4)) | ((await env.read(park_info(slot) + 8)) << 32)
+        address = await env.read_park_address(slot)
         warp_id = (info >> 5) & 0x3F
         assert warp_id not in table, f"warp {warp_id} parked twice"
         table[warp_id] = (slot, (info >> 11) & 7, address)

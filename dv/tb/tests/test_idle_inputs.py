@@ -418,7 +418,7 @@ async def test_idle_noise_errors(dut):
     records = await env.drain_faults()
     env.compare_records(records, [expected])
     assert records[0].park_slot == slot, f"record park slot {records[0].park_slot}, PARK_VALID {valid:#x}"
-    address = (await env.read(park_info(slot) + 4)) | ((await env.read(park_info(slot) + 8)) << 32)
+    address = await env.read_park_address(slot)
     assert address in expected.candidates, f"PARK_ADDR {address:#x}"
     env.mmu.pages.update(saved)
     await env.write(REG_PARK_CMD, slot | (PARK_REPLAY << 4))

@@ -502,7 +502,7 @@ class World:
     async def handle_park(self, slot):
         env = self.env
         info = await env.read(park_info(slot))
-        address = (await env.read(park_info(slot) + 4)) | ((await env.read(park_info(slot) + 8)) << 32)
+        address = await env.read_park_address(slot)
         if (slot, info, address) in self.commanded:
             return
         warp_id, resume = (info >> 5) & 0x3F, (info >> 11) & 7

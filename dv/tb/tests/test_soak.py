@@ -471,7 +471,7 @@ class Soak:
     async def handle_park(self, slot):
         env = self.env
         info = await env.read(park_info(slot))
-        address = (await env.read(park_info(slot) + 4)) | ((await env.read(park_info(slot) + 8)) << 32)
+        address = await env.read_park_address(slot)
         key = (info, address)
         if not info >> 31 or self.commanded.get(slot) == key:
             return

@@ -252,6 +252,9 @@ class TmuEnv(uvm_env):
         head2 = await self.read(REG_FAULTQ_HEAD2)
         return FaultRecord(head0, head1, head2)
 
+    async def read_park_address(self, slot):
+        return (await self.read(park_info(slot) + 4)) | ((await self.read(park_info(slot) + 8)) << 32)
+
     async def pop_fault(self):
         await self.write(REG_FAULTQ_POP, 1)
 
